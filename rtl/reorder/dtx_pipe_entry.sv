@@ -1,0 +1,167 @@
+// Pipe entry arbiter
+
+`include "dtx_assert.svh"
+
+module dtx_pipe_entry
+  import dtx_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic       [NUM_SOURCES-1:0] head_valid_i,
+    input  slot_t      [NUM_SOURCES-1:0] head_i,
+    output logic       [NUM_SOURCES-1:0] head_pop_o,
+    input  logic                         token_valid_i,
+    input  token_t                       token_i,
+    output logic                         token_pop_o,
+    input  logic       [ MAX_STAGES-1:0] maint_req_i,
+    input  bank_regs_t [            1:0] bank_regs_i,
+    output slot_t                        slot_o
+);
+
+  localparam int unsigned RESERVED_PERIOD = 16;
+  localparam int unsigned PERIOD_W = $clog2(RESERVED_PERIOD);
+  localparam int unsigned TIMESTAMP_W = 32;
+
+  typedef enum logic [2:0] {
+    PICK_EMPTY,
+    PICK_CH0,
+    PICK_CH1,
+    PICK_CPU,
+    PICK_TOKEN
+  } pick_e;
+
+  // Count slots, every sixteenth is reserved
+  logic [PERIOD_W-1:0] period_q;
+  logic [TIMESTAMP_W-1:0] timestamp_q;
+  logic reserved;
+
+  assign reserved = (period_q == PERIOD_W'(RESERVED_PERIOD - 1));
+
+  // Alternate between the channels
+  logic  last_ch1_q;
+  logic  ch0_ready;
+  logic  ch1_ready;
+  logic  cpu_ready;
+  pick_e channel_pick;
+
+  assign ch0_ready = head_valid_i[SRC_CH0];
+  assign ch1_ready = head_valid_i[SRC_CH1];
+  assign cpu_ready = head_valid_i[SRC_CPU];
+
+  always_comb begin
+    if (ch0_ready && ch1_ready) begin
+      channel_pick = last_ch1_q ? PICK_CH0 : PICK_CH1;
+    end else if (ch1_ready) begin
+      channel_pick = PICK_CH1;
+    end else if (ch0_ready) begin
+      channel_pick = PICK_CH0;
+    end else begin
+      channel_pick = PICK_EMPTY;
+    end
+  end
+
+  // Choose the slot
+  pick_e pick;
+
+  always_comb begin
+    if (reserved && (|maint_req_i)) begin
+      pick = PICK_EMPTY;
+    end else if (reserved && token_valid_i) begin
+      pick = PICK_TOKEN;
+    end else if (reserved && cpu_ready) begin
+      pick = PICK_CPU;
+    end else if (channel_pick != PICK_EMPTY) begin
+      pick = channel_pick;
+    end else if (cpu_ready) begin
+      pick = PICK_CPU;
+    end else begin
+      pick = PICK_EMPTY;
+    end
+  end
+
+  assign head_pop_o[SRC_CH0] = (pick == PICK_CH0);
+  assign head_pop_o[SRC_CH1] = (pick == PICK_CH1);
+  assign head_pop_o[SRC_CPU] = (pick == PICK_CPU);
+  assign token_pop_o = (pick == PICK_TOKEN);
+
+  // Form the slot
+  slot_t packet;
+  slot_t slot_d;
+
+  always_comb begin
+    packet = '0;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      if (head_pop_o[s]) begin
+        packet = head_i[s];
+      end
+    end
+    packet.meta.timestamp = timestamp_q;
+    packet.meta.next_table = bank_regs_i[packet.meta.flags.epoch].first_table;
+
+    slot_d = '0;
+    slot_d.kind = SLOT_EMPTY;
+    if (pick == PICK_TOKEN) begin
+      slot_d.kind  = SLOT_TOKEN;
+      slot_d.token = token_i;
+    end else if (|head_pop_o) begin
+      slot_d = packet;
+      slot_d.kind = SLOT_PACKET;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_q <= '0;
+      timestamp_q <= '0;
+      last_ch1_q <= 1'b1;
+      slot_o <= '0;
+    end else begin
+      period_q <= period_q + 1'b1;
+      timestamp_q <= timestamp_q + 1'b1;
+      if (pick == PICK_CH0) begin
+        last_ch1_q <= 1'b0;
+      end else if (pick == PICK_CH1) begin
+        last_ch1_q <= 1'b1;
+      end
+      slot_o <= slot_d;
+    end
+  end
+
+  // Assertion state: the next sequence number of each source
+  seq_t [NUM_SOURCES-1:0] expect_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_seq_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        if (head_pop_o[s]) begin
+          expect_seq_q[s] <= expect_seq_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Handshakes
+  `DTX_ASSERT(token_pop_valid_a, token_pop_o |-> token_valid_i)
+  `DTX_ASSERT(one_pick_a, $onehot0({head_pop_o, token_pop_o}))
+  `DTX_ASSERT(token_only_reserved_a, token_pop_o |-> reserved)
+  `DTX_ASSERT(maintenance_gets_empty_a,
+              (reserved && (|maint_req_i)) |-> !(|head_pop_o) && !token_pop_o)
+  `DTX_ASSERT(cpu_only_spare_a, head_pop_o[SRC_CPU] |-> reserved || (!ch0_ready && !ch1_ready))
+  `DTX_ASSERT(
+      no_idle_with_channel_a,
+      (!reserved && (ch0_ready || ch1_ready)) |-> head_pop_o[SRC_CH0] || head_pop_o[SRC_CH1])
+  `DTX_ASSERT_KNOWN(slot_kind_known_a, slot_o.kind)
+  `DTX_ASSERT_KNOWN(pop_known_a, {head_pop_o, token_pop_o})
+
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source_checks
+    `DTX_ASSERT(pop_valid_a, head_pop_o[s] |-> head_valid_i[s])
+    `DTX_ASSERT(head_kind_a, head_valid_i[s] |-> head_i[s].kind == SLOT_PACKET)
+    `DTX_ASSERT(head_source_a, head_valid_i[s] |-> head_i[s].meta.flags.src == 2'(s))
+
+    // Packets of one source enter the pipe in sequence order
+    `DTX_ASSERT(source_in_order_a, head_pop_o[s] |-> head_i[s].meta.seq == expect_seq_q[s])
+  end
+
+endmodule
