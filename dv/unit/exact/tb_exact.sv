@@ -1,0 +1,830 @@
+// Exact-match table and insertion engine testbench
+
+module tb_exact;
+  import dtx_pkg::*;
+
+  localparam stage_t STAGE = 4'd3;
+  localparam int unsigned LOOKUP_LATENCY = 3;
+  localparam int unsigned RESERVED_PERIOD = 16;
+  localparam int unsigned TABLE_ENTRIES = EXACT_WAYS * EXACT_WAY_DEPTH;
+
+  logic                                        clk;
+  logic                                        rst_n;
+
+  // Hash unit
+  cfg_write_t                                  cfg_write;
+  logic                                        pipe_valid;
+  key_t                                        pipe_key;
+  epoch_t                                      pipe_epoch;
+  logic         [  NUM_HASHES-1:0][HASH_W-1:0] pipe_hash;
+  logic                                        engine_valid;
+  key_t                                        engine_key;
+  epoch_t                                      engine_epoch;
+  logic         [  NUM_HASHES-1:0][HASH_W-1:0] engine_hash;
+  logic                                        hash_busy;
+  logic                                        banks_differ;
+  logic                                        hash_init_done;
+
+  // Exact table
+  logic                                        lookup_valid;
+  logic         [ EXACT_KEY_W-1:0]             lookup_key;
+  epoch_t                                      lookup_epoch;
+  logic                                        result_valid;
+  logic                                        hit;
+  action_id_t                                  action_id;
+  action_data_t                                action_data;
+  logic                                        token_valid;
+  token_t                                      token;
+  logic                                        read_valid;
+  logic         [TOKEN_DATA_W-1:0]             read_data;
+  logic                                        maint_req;
+  logic                                        command_done;
+  response_t                                   response;
+  logic                                        response_ready;
+  logic         [             1:0]             live;
+  logic                                        exact_busy;
+  logic                                        init_done;
+
+  dtx_stage_hash #(
+      .STAGE(STAGE)
+  ) u_hash (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_write_i   (cfg_write),
+      .pipe_valid_i  (pipe_valid),
+      .pipe_key_i    (pipe_key),
+      .pipe_epoch_i  (pipe_epoch),
+      .pipe_hash_o   (pipe_hash),
+      .engine_valid_i(engine_valid),
+      .engine_key_i  (engine_key),
+      .engine_epoch_i(engine_epoch),
+      .engine_hash_o (engine_hash),
+      .busy_o        (hash_busy),
+      .banks_differ_o(banks_differ),
+      .init_done_o   (hash_init_done)
+  );
+
+  dtx_exact_match #(
+      .STAGE(STAGE)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .lookup_valid_i  (lookup_valid),
+      .lookup_key_i    (lookup_key),
+      .lookup_epoch_i  (lookup_epoch),
+      .lookup_hash_i   (pipe_hash),
+      .result_valid_o  (result_valid),
+      .hit_o           (hit),
+      .action_id_o     (action_id),
+      .action_data_o   (action_data),
+      .token_valid_i   (token_valid),
+      .token_i         (token),
+      .read_valid_o    (read_valid),
+      .read_data_o     (read_data),
+      .engine_valid_o  (engine_valid),
+      .engine_key_o    (engine_key),
+      .engine_epoch_o  (engine_epoch),
+      .engine_hash_i   (engine_hash),
+      .banks_differ_i  (banks_differ),
+      .maint_req_o     (maint_req),
+      .command_done_o  (command_done),
+      .response_o      (response),
+      .response_ready_i(response_ready),
+      .live_o          (live),
+      .busy_o          (exact_busy),
+      .init_done_o     (init_done)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------------------------
+  // Reference hash and golden table
+  // ---------------------------------------------------------------------------------------------
+
+  hash_cfg_t model_cfg[2][NUM_HASHES];
+
+  function automatic logic [HASH_W-1:0] crc_serial(key_t key, logic [KEY_BYTES-1:0] mask,
+                                                   logic [HASH_W-1:0] polynomial);
+    logic [HASH_W-1:0] crc;
+    key_t              message;
+    message = '0;
+    for (int i = 0; i < KEY_BYTES; i++) begin
+      if (mask[i]) message[KEY_W-1-8*i-:8] = key[KEY_W-1-8*i-:8];
+    end
+    crc = '0;
+    for (int b = KEY_W - 1; b >= 0; b--) begin
+      logic feedback;
+      feedback = crc[HASH_W-1] ^ message[b];
+      crc = {crc[HASH_W-2:0], 1'b0};
+      if (feedback) crc = crc ^ polynomial;
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [EXACT_INDEX_W-1:0] position(logic [EXACT_KEY_W-1:0] key, int bank,
+                                                        int way);
+    return crc_serial(
+        {key, {(KEY_W - EXACT_KEY_W) {1'b0}}},
+        model_cfg[bank][way].byte_mask,
+        model_cfg[bank][way].polynomial
+    ) & 32'h7FF;
+  endfunction
+
+  function automatic logic model_banks_differ();
+    for (int h = 0; h < NUM_HASHES; h++) begin
+      if (model_cfg[0][h] != model_cfg[1][h]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Entries per key, built from commands and statuses only
+  exact_entry_t golden[logic [EXACT_KEY_W-1:0]][$];
+  logic [EXACT_KEY_W-1:0] key_list[$];
+  int pending_keys[logic [EXACT_KEY_W-1:0]];
+  token_t pending_commands[$];
+  int ways_used;
+  int stash_used;
+
+  function automatic logic golden_lookup(logic [EXACT_KEY_W-1:0] key, epoch_t epoch,
+                                         output exact_entry_t found);
+    found = '0;
+    if (!golden.exists(key)) return 1'b0;
+    foreach (golden[key][i]) begin
+      if (golden[key][i].epoch_mask[epoch]) begin
+        found = golden[key][i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int golden_overlap(logic [EXACT_KEY_W-1:0] key, logic [1:0] mask);
+    int count = 0;
+    if (!golden.exists(key)) return 0;
+    foreach (golden[key][i]) begin
+      if ((golden[key][i].epoch_mask & mask) != 0) count++;
+    end
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Scoreboard counters
+  // ---------------------------------------------------------------------------------------------
+
+  int tests_passed = 0;
+  int tests_failed = 0;
+  int errors = 0;
+  int lookups_checked = 0;
+  int lookups_uncertain = 0;
+  int status_count[status_e];
+  int first_stash_entries = -1;
+  int first_full_entries = -1;
+  int engine_writes = 0;
+
+  task automatic error(string message);
+    errors++;
+    if (errors <= 12) $display("  ERROR @%0t %s", $time, message);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Slot driver: positions 1 to 3 of the stage
+  // ---------------------------------------------------------------------------------------------
+
+  typedef enum int {
+    KIND_EMPTY,
+    KIND_LOOKUP,
+    KIND_TOKEN
+  } kind_e;
+
+  typedef struct {
+    kind_e                  kind;
+    logic [EXACT_KEY_W-1:0] key;
+    epoch_t                 epoch;
+    token_t                 token;
+  } slot_t;
+
+  typedef struct {
+    logic                   check;
+    logic                   hit;
+    action_id_t             action_id;
+    action_data_t           action_data;
+    logic [EXACT_KEY_W-1:0] key;
+  } expect_t;
+
+  // Slots after the hash input (position 1), at positions 2 and 3
+  slot_t                      position1_q;
+  slot_t                      position2;
+  slot_t                      position3;
+  expect_t                    lookup_expect   [$];
+  logic    [TOKEN_ADDR_W-1:0] read_expect     [$];
+  logic    [TOKEN_DATA_W-1:0] read_results    [logic [TOKEN_ADDR_W-1:0]];
+  token_t                     token_queue     [$];
+  int                         credits;
+  int                         cycle;
+  logic                       driver_on;
+
+  // Traffic knobs
+  int                         lookup_percent;
+  logic                       full_rate;
+  int                         hot_key_percent;
+  logic    [ EXACT_KEY_W-1:0] hot_key;
+  int                         ready_percent;
+  logic                       forced_lookup;
+  logic    [ EXACT_KEY_W-1:0] forced_key;
+  epoch_t                     forced_epoch;
+  // Lookups recorded for one key, in slot order
+  logic                       watch_on;
+  logic    [ EXACT_KEY_W-1:0] watch_key;
+  logic                       watch_hits      [$];
+
+  function automatic logic [EXACT_KEY_W-1:0] random_key();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  function automatic logic [EXACT_KEY_W-1:0] lookup_key_choice();
+    if (hot_key_percent > 0 && $urandom_range(0, 99) < hot_key_percent) return hot_key;
+    if (key_list.size() > 0 && $urandom_range(0, 99) < 75) begin
+      return key_list[$urandom_range(0, key_list.size()-1)];
+    end
+    return random_key();
+  endfunction
+
+  function automatic slot_t next_slot();
+    slot_t slot;
+    logic  token_ready;
+    logic  reserved;
+    slot.kind = KIND_EMPTY;
+    slot.key = '0;
+    slot.epoch = 1'b0;
+    slot.token = '0;
+    token_ready = (token_queue.size() > 0) && (!token_is_command(token_queue[0].op) || credits > 0);
+    reserved = full_rate && (cycle % RESERVED_PERIOD == RESERVED_PERIOD - 1);
+    if (forced_lookup) begin
+      slot.kind  = KIND_LOOKUP;
+      slot.key   = forced_key;
+      slot.epoch = forced_epoch;
+      return slot;
+    end
+    if (reserved) begin
+      if (maint_req) return slot;
+      if (token_ready) slot.kind = KIND_TOKEN;
+      else slot.kind = KIND_LOOKUP;
+    end else if (full_rate || $urandom_range(0, 99) < lookup_percent) begin
+      slot.kind = KIND_LOOKUP;
+    end else if (token_ready) begin
+      slot.kind = KIND_TOKEN;
+    end
+    if (slot.kind == KIND_LOOKUP) begin
+      slot.key   = lookup_key_choice();
+      slot.epoch = epoch_t'($urandom_range(0, 1));
+    end else if (slot.kind == KIND_TOKEN) begin
+      slot.token = token_queue.pop_front();
+    end
+    return slot;
+  endfunction
+
+  // Classify a lookup reaching position 3 against the golden table
+  function automatic expect_t lookup_expectation(slot_t slot);
+    expect_t      e;
+    exact_entry_t found;
+    e.key = slot.key;
+    e.check = !pending_keys.exists(slot.key);
+    e.hit = golden_lookup(slot.key, slot.epoch, found);
+    e.action_id = found.action_id;
+    e.action_data = found.action_data;
+    return e;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n || !driver_on) begin
+      position1_q = '{kind: KIND_EMPTY, key: '0, epoch: 1'b0, token: '0};
+      position2 = position1_q;
+      position3 = position1_q;
+      pipe_valid = 1'b0;
+      lookup_valid = 1'b0;
+      token_valid = 1'b0;
+      response_ready = 1'b0;
+      cycle = 0;
+    end else begin
+      slot_t position1;
+      position3 = position2;
+      position2 = position1_q;
+      if (init_done && !cfg_write.valid) position1 = next_slot();
+      else position1 = '{kind: KIND_EMPTY, key: '0, epoch: 1'b0, token: '0};
+      position1_q = position1;
+      cycle++;
+
+      // Position 1: the hash input
+      pipe_valid = (position1.kind == KIND_LOOKUP);
+      pipe_key   = {position1.key, {(KEY_W - EXACT_KEY_W) {1'b0}}};
+      pipe_epoch = position1.epoch;
+      if (position1.kind == KIND_TOKEN && token_is_command(position1.token.op)) begin
+        credits--;
+        pending_commands.push_back(position1.token);
+        begin
+          exact_entry_t entry;
+          entry = exact_entry_t'(position1.token.data[$bits(exact_entry_t)-1:0]);
+          if (pending_keys.exists(entry.key)) pending_keys[entry.key]++;
+          else pending_keys[entry.key] = 1;
+        end
+      end
+
+      // Position 3: the table
+      lookup_valid = (position3.kind == KIND_LOOKUP);
+      lookup_key = position3.key;
+      lookup_epoch = position3.epoch;
+      token_valid = (position3.kind == KIND_TOKEN);
+      token = position3.token;
+      if (position3.kind == KIND_LOOKUP) begin
+        lookup_expect.push_back(lookup_expectation(position3));
+      end
+      if (position3.kind == KIND_TOKEN && position3.token.op == TOK_EXACT_READ) begin
+        read_expect.push_back(position3.token.addr);
+      end
+      response_ready = ($urandom_range(0, 99) < ready_percent);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Monitor
+  // ---------------------------------------------------------------------------------------------
+
+  task automatic take_response(response_t r);
+    token_t       command;
+    exact_entry_t entry;
+    status_e      status;
+    int           overlap;
+    logic         banks_equal;
+    if (pending_commands.size() == 0) begin
+      error("response without a command");
+      return;
+    end
+    command = pending_commands.pop_front();
+    entry   = exact_entry_t'(command.data[$bits(exact_entry_t)-1:0]);
+    status  = r.status;
+    status_count[status]++;
+    if (r.tag != command.tag || r.stage != STAGE) begin
+      error($sformatf("response tag %0d stage %0d, expected tag %0d", r.tag, r.stage, command.tag));
+    end
+    overlap = golden_overlap(entry.key, entry.epoch_mask);
+    banks_equal = !model_banks_differ();
+    case (command.op)
+      TOK_EXACT_INSERT: begin
+        if (entry.epoch_mask == 2'b00) begin
+          if (status != STATUS_BAD_COMMAND)
+            error($sformatf("insert mask 0 gave %s", status.name()));
+        end else if (entry.epoch_mask == 2'b11 && !banks_equal) begin
+          if (status != STATUS_HASH_MISMATCH)
+            error($sformatf("insert mask 11 with different banks gave %s", status.name()));
+        end else if (overlap != 0) begin
+          if (status != STATUS_EXISTS)
+            error($sformatf("insert of a present key gave %s", status.name()));
+        end else if (status == STATUS_OK || status == STATUS_STASHED) begin
+          golden[entry.key].push_back(entry);
+          key_list.push_back(entry.key);
+          if (status == STATUS_OK) ways_used++;
+          else stash_used++;
+          if (status == STATUS_STASHED && first_stash_entries < 0) first_stash_entries = ways_used;
+        end else if (status == STATUS_FULL) begin
+          if (first_full_entries < 0) first_full_entries = ways_used;
+          if (stash_used < EXACT_STASH) error("FULL with a free stash entry");
+        end else begin
+          error($sformatf("insert gave %s", status.name()));
+        end
+      end
+      TOK_EXACT_DELETE, TOK_EXACT_MODIFY: begin
+        if (entry.epoch_mask == 2'b11 && !banks_equal) begin
+          if (status != STATUS_HASH_MISMATCH)
+            error($sformatf(
+                  "%s mask 11 with different banks gave %s", command.op.name(), status.name()));
+        end else if (overlap == 0) begin
+          if (status != STATUS_NOT_FOUND)
+            error($sformatf("%s of an absent key gave %s", command.op.name(), status.name()));
+        end else if (status != STATUS_OK) begin
+          error($sformatf("%s of a present key gave %s", command.op.name(), status.name()));
+        end else begin
+          exact_entry_t kept[$];
+          foreach (golden[entry.key][i]) begin
+            if ((golden[entry.key][i].epoch_mask & entry.epoch_mask) == 0) begin
+              kept.push_back(golden[entry.key][i]);
+            end
+          end
+          if (command.op == TOK_EXACT_MODIFY) kept.push_back(entry);
+          golden[entry.key] = kept;
+        end
+      end
+      default: error("unexpected command");
+    endcase
+    pending_keys[entry.key]--;
+    if (pending_keys[entry.key] == 0) pending_keys.delete(entry.key);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && driver_on) begin
+      if (result_valid) begin
+        expect_t e;
+        if (lookup_expect.size() == 0) begin
+          error("lookup result without a lookup");
+        end else begin
+          e = lookup_expect.pop_front();
+          if (watch_on && e.key == watch_key) watch_hits.push_back(hit);
+          if (!e.check) begin
+            lookups_uncertain++;
+          end else begin
+            lookups_checked++;
+            if (hit !== e.hit || (e.hit && (action_id !== e.action_id ||
+                                            action_data !== e.action_data))) begin
+              error($sformatf(
+                    "lookup %h: hit %0b data %h, expected hit %0b data %h",
+                    e.key,
+                    hit,
+                    action_data,
+                    e.hit,
+                    e.action_data
+                    ));
+            end
+          end
+        end
+      end
+      if (read_valid) begin
+        if (read_expect.size() == 0) error("read data without a read token");
+        else read_results[read_expect.pop_front()] = read_data;
+      end
+      if (command_done) credits++;
+      if (dut.engine_grant && dut.engine_write && (|dut.engine_request)) engine_writes++;
+      if (response.valid && response_ready) take_response(response);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Test steps
+  // ---------------------------------------------------------------------------------------------
+
+  int next_tag = 0;
+
+  function automatic token_t make_command(token_op_e op, logic [EXACT_KEY_W-1:0] key,
+                                          logic [1:0] mask);
+    token_t       t;
+    exact_entry_t entry;
+    entry.key = key;
+    entry.epoch_mask = mask;
+    entry.action_id = action_id_t'($urandom());
+    entry.action_data = {$urandom(), $urandom()};
+    t = '0;
+    t.stage = STAGE;
+    t.op = op;
+    t.tag = TAG_W'(next_tag);
+    next_tag++;
+    t.data = TOKEN_DATA_W'(entry);
+    return t;
+  endfunction
+
+  function automatic token_t make_read(int way, int index);
+    token_t t;
+    t = '0;
+    t.stage = STAGE;
+    t.op = TOK_EXACT_READ;
+    t.tag = TAG_W'(next_tag);
+    next_tag++;
+    t.addr = TOKEN_ADDR_W'((way << EXACT_INDEX_W) | index);
+    return t;
+  endfunction
+
+  task automatic write_hash(int bank, int hash, logic [HASH_W-1:0] polynomial,
+                            logic [KEY_BYTES-1:0] mask);
+    hash_cfg_t cfg;
+    @(negedge clk);
+    cfg.polynomial = polynomial;
+    cfg.byte_mask = mask;
+    cfg_write = '0;
+    cfg_write.valid = 1'b1;
+    cfg_write.bank = bank[0];
+    cfg_write.target = CFG_HASH;
+    cfg_write.stage = STAGE;
+    cfg_write.index = CFG_INDEX_W'(hash);
+    cfg_write.data = CFG_DATA_W'(cfg);
+    model_cfg[bank][hash] = cfg;
+    @(negedge clk);
+    cfg_write.valid = 1'b0;
+  endtask
+
+  logic [HASH_W-1:0] standard[NUM_HASHES];
+
+  task automatic program_hashes(logic [KEY_BYTES-1:0] mask = {48'h0, 16'hFFFF});
+    for (int b = 0; b < 2; b++) begin
+      for (int h = 0; h < NUM_HASHES; h++) write_hash(b, h, standard[h], mask);
+    end
+    do @(negedge clk); while (hash_busy);
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic wait_quiet(int limit = 2000000);
+    int cycles = 0;
+    while ((token_queue.size() > 0 || pending_commands.size() > 0 || exact_busy) &&
+           cycles < limit) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (cycles >= limit) error("commands did not complete");
+    repeat (LOOKUP_LATENCY + 4) @(negedge clk);
+  endtask
+
+  task automatic reset_dut();
+    driver_on = 1'b0;
+    rst_n = 1'b0;
+    cfg_write = '0;
+    golden.delete();
+    key_list.delete();
+    pending_keys.delete();
+    pending_commands.delete();
+    lookup_expect.delete();
+    read_expect.delete();
+    token_queue.delete();
+    credits = EXACT_CMD_DEPTH;
+    ways_used = 0;
+    stash_used = 0;
+    first_stash_entries = -1;
+    first_full_entries = -1;
+    status_count.delete();
+    for (int b = 0; b < 2; b++) for (int h = 0; h < NUM_HASHES; h++) model_cfg[b][h] = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (init_done) error("init_done before the ways are cleared");
+    while (!init_done) @(negedge clk);
+    driver_on = 1'b1;
+  endtask
+
+  task automatic finish_test(string name, string figures = "");
+    set_traffic(0, 1'b0, 100);
+    hot_key_percent = 0;
+    wait_quiet();
+    if (lookup_expect.size() != 0 || read_expect.size() != 0) error("results missing");
+    if (errors == 0) begin
+      tests_passed++;
+      $display("PASS %s %s (%0d lookups checked, %0d skipped)", name, figures, lookups_checked,
+               lookups_uncertain);
+    end else begin
+      tests_failed++;
+      $display("FAIL %s %s (%0d errors)", name, figures, errors);
+    end
+    errors = 0;
+    lookups_checked = 0;
+    lookups_uncertain = 0;
+  endtask
+
+  task automatic set_traffic(int percent, logic full, int ready);
+    lookup_percent = percent;
+    full_rate = full;
+    ready_percent = ready;
+  endtask
+
+  // Look one key up in every epoch with nothing else in flight
+  task automatic expect_lookup(logic [EXACT_KEY_W-1:0] key);
+    for (int e = 0; e < 2; e++) begin
+      @(negedge clk);
+      forced_lookup = 1'b1;
+      forced_key = key;
+      forced_epoch = epoch_t'(e);
+    end
+    @(negedge clk);
+    forced_lookup = 1'b0;
+  endtask
+
+  // Directed: hits and misses per epoch, delete and modify
+  task automatic test_epochs();
+    logic [EXACT_KEY_W-1:0] keys[4];
+    set_traffic(0, 1'b0, 100);
+    foreach (keys[i]) keys[i] = random_key();
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, keys[0], 2'b01));
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, keys[1], 2'b10));
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, keys[2], 2'b11));
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, keys[3], 2'b01));
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, keys[3], 2'b10));
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, keys[3], 2'b01));
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, random_key(), 2'b00));
+    wait_quiet();
+    foreach (keys[i]) expect_lookup(keys[i]);
+    expect_lookup(random_key());
+    if (live != 2'b11) error($sformatf("live %b after inserts in both epochs", live));
+    token_queue.push_back(make_command(TOK_EXACT_MODIFY, keys[2], 2'b10));
+    token_queue.push_back(make_command(TOK_EXACT_DELETE, keys[3], 2'b01));
+    token_queue.push_back(make_command(TOK_EXACT_DELETE, keys[0], 2'b10));
+    token_queue.push_back(make_command(TOK_EXACT_MODIFY, random_key(), 2'b01));
+    wait_quiet();
+    foreach (keys[i]) expect_lookup(keys[i]);
+    token_queue.push_back(make_command(TOK_EXACT_DELETE, keys[0], 2'b01));
+    wait_quiet();
+    if (live != 2'b10) error($sformatf("live %b with only epoch 1 entries", live));
+    token_queue.push_back(make_command(TOK_EXACT_DELETE, keys[1], 2'b11));
+    token_queue.push_back(make_command(TOK_EXACT_DELETE, keys[2], 2'b10));
+    token_queue.push_back(make_command(TOK_EXACT_DELETE, keys[3], 2'b10));
+    wait_quiet();
+    foreach (keys[i]) expect_lookup(keys[i]);
+    if (live != 2'b00) error($sformatf("live %b with an empty table", live));
+    wait_quiet();
+    finish_test("epochs_delete_modify");
+  endtask
+
+  // Read an entry back by token at each of its positions and in the stash
+  task automatic test_token_read();
+    logic         [EXACT_KEY_W-1:0] key;
+    exact_entry_t                   entry;
+    int                             copies;
+    set_traffic(50, 1'b0, 100);
+    for (int round = 0; round < 8; round++) begin
+      key = random_key();
+      token_queue.push_back(make_command(TOK_EXACT_INSERT, key, 2'b01));
+      wait_quiet();
+      read_results.delete();
+      for (int w = 0; w < EXACT_WAYS; w++) token_queue.push_back(make_read(w, position(key, 0, w)));
+      for (int s = 0; s < EXACT_STASH; s++) token_queue.push_back(make_read(EXACT_WAYS, s));
+      wait_quiet();
+      copies = 0;
+      void'(golden_lookup(key, 1'b0, entry));
+      foreach (read_results[addr]) begin
+        exact_entry_t got;
+        got = exact_entry_t'(read_results[addr][$bits(exact_entry_t)-1:0]);
+        if (got.key == key && got.epoch_mask != 0) begin
+          copies++;
+          if (got != entry) error($sformatf("read entry %h, expected %h", got, entry));
+        end
+      end
+      if (read_results.size() != EXACT_WAYS + EXACT_STASH) error("read results missing");
+      if (copies != 1) error($sformatf("key found %0d times by read tokens", copies));
+    end
+    finish_test("token_read");
+  endtask
+
+  // A command between back-to-back lookups of its own key never makes the key flicker
+  task automatic test_token_between_lookups();
+    set_traffic(0, 1'b0, 100);
+    for (int round = 0; round < 6; round++) begin
+      logic [EXACT_KEY_W-1:0] key;
+      int changes;
+      key = random_key();
+      watch_on = 1'b1;
+      watch_key = key;
+      watch_hits.delete();
+      hot_key = key;
+      hot_key_percent = 100;
+      set_traffic(100, 1'b1, 100);
+      repeat (5) @(negedge clk);
+      token_queue.push_back(make_command(TOK_EXACT_INSERT, key, 2'b11));
+      wait_quiet();
+      repeat (20) @(negedge clk);
+      token_queue.push_back(make_command(TOK_EXACT_DELETE, key, 2'b11));
+      wait_quiet();
+      repeat (20) @(negedge clk);
+      set_traffic(0, 1'b0, 100);
+      hot_key_percent = 0;
+      wait_quiet();
+      watch_on = 1'b0;
+      changes  = 0;
+      for (int i = 1; i < watch_hits.size(); i++) begin
+        if (watch_hits[i] != watch_hits[i-1]) changes++;
+      end
+      if (changes != 2 || watch_hits[0] != 1'b0 || watch_hits[watch_hits.size()-1] != 1'b0) begin
+        error($sformatf("hit sequence of %0d lookups changed %0d times", watch_hits.size(), changes
+              ));
+      end
+    end
+    finish_test("token_between_lookups");
+  endtask
+
+  // Stash and FULL: a zero mask sends every key of bank 1 to index 0 of each way
+  task automatic test_stash();
+    logic [EXACT_KEY_W-1:0] keys[14];
+    reset_dut();
+    program_hashes();
+    for (int h = 0; h < NUM_HASHES; h++) write_hash(1, h, standard[h], '0);
+    do @(negedge clk); while (hash_busy);
+    repeat (2) @(negedge clk);
+    set_traffic(40, 1'b0, 70);
+    foreach (keys[i]) begin
+      keys[i] = random_key();
+      token_queue.push_back(make_command(TOK_EXACT_INSERT, keys[i], 2'b10));
+    end
+    // Mask 11 needs equal banks
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, random_key(), 2'b11));
+    token_queue.push_back(make_command(TOK_EXACT_DELETE, keys[0], 2'b11));
+    wait_quiet();
+    foreach (keys[i]) expect_lookup(keys[i]);
+    if (stash_used != EXACT_STASH) error($sformatf("%0d stashed, expected 8", stash_used));
+    if (status_count[STATUS_FULL] < 2) error("no FULL status with the stash full");
+    // Free a stash entry and a way entry, then refill them
+    token_queue.push_back(make_command(TOK_EXACT_DELETE, keys[10], 2'b10));
+    token_queue.push_back(make_command(TOK_EXACT_DELETE, keys[1], 2'b10));
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, random_key(), 2'b10));
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, random_key(), 2'b10));
+    token_queue.push_back(make_command(TOK_EXACT_MODIFY, keys[11], 2'b10));
+    wait_quiet();
+    foreach (keys[i]) expect_lookup(keys[i]);
+    if (status_count[STATUS_HASH_MISMATCH] < 2) error("HASH_MISMATCH not returned");
+    finish_test("stash_full_hash_mismatch", $sformatf(
+                "(stashed %0d, FULL %0d, HASH_MISMATCH %0d)",
+                status_count[STATUS_STASHED],
+                status_count[STATUS_FULL],
+                status_count[STATUS_HASH_MISMATCH]
+                ));
+  endtask
+
+  // Random commands streamed under lookups
+  task automatic test_stream(string name, int commands, logic full);
+    int inserts = 0;
+    status_count.delete();
+    set_traffic(70, full, 60);
+    for (int i = 0; i < commands; i++) begin
+      int choice;
+      logic [1:0] mask;
+      logic [EXACT_KEY_W-1:0] key;
+      choice = $urandom_range(0, 99);
+      mask   = 2'($urandom_range(1, 3));
+      if (choice < 55 || key_list.size() == 0) begin
+        key = random_key();
+        token_queue.push_back(make_command(TOK_EXACT_INSERT, key, mask));
+        inserts++;
+      end else begin
+        key = key_list[$urandom_range(0, key_list.size()-1)];
+        if (choice < 80) token_queue.push_back(make_command(TOK_EXACT_DELETE, key, mask));
+        else if (choice < 95) token_queue.push_back(make_command(TOK_EXACT_MODIFY, key, mask));
+        else token_queue.push_back(make_command(TOK_EXACT_INSERT, key, mask));
+      end
+      while (token_queue.size() > 4) @(negedge clk);
+    end
+    wait_quiet();
+    finish_test(name, $sformatf(
+                "(%0d commands, OK %0d, EXISTS %0d, NOT_FOUND %0d)",
+                commands,
+                status_count[STATUS_OK],
+                status_count[STATUS_EXISTS],
+                status_count[STATUS_NOT_FOUND]
+                ));
+  endtask
+
+  // Fill the table with inserts until the first FULL
+  task automatic test_fill(int seed, int lookups);
+    int  inserts = 0;
+    real stash_occupancy;
+    real full_occupancy;
+    void'($urandom(seed));
+    reset_dut();
+    program_hashes();
+    set_traffic(lookups, 1'b0, 100);
+    engine_writes = 0;
+    while (first_full_entries < 0 && inserts < TABLE_ENTRIES + 2 * EXACT_STASH) begin
+      token_queue.push_back(make_command(TOK_EXACT_INSERT, random_key(), 2'b01));
+      inserts++;
+      while (token_queue.size() > 2) @(negedge clk);
+    end
+    wait_quiet();
+    stash_occupancy = 100.0 * first_stash_entries / TABLE_ENTRIES;
+    full_occupancy  = 100.0 * first_full_entries / TABLE_ENTRIES;
+    if (first_stash_entries < 0 || stash_occupancy < 90.0) begin
+      error($sformatf("first stash at %0.2f%% occupancy", stash_occupancy));
+    end
+    finish_test($sformatf("fill_seed_%0d", seed), $sformatf(
+                "(first stash at %0d entries, %0.2f%%; first FULL at %0d entries, %0.2f%%; %0d moves)",
+                first_stash_entries,
+                stash_occupancy,
+                first_full_entries,
+                full_occupancy,
+                engine_writes - status_count[STATUS_OK]
+                ));
+  endtask
+
+  initial begin
+    int seed;
+    int fill_seeds;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("fill_seeds=%d", fill_seeds)) fill_seeds = 3;
+    void'($urandom(seed));
+    $display("tb_exact seed %0d", seed);
+    standard = '{32'h04C11DB7, 32'h1EDC6F41, 32'h741B8CD7, 32'h814141AB};
+    forced_lookup = 1'b0;
+    watch_on = 1'b0;
+    hot_key_percent = 0;
+    pipe_valid = 1'b0;
+    lookup_valid = 1'b0;
+    token_valid = 1'b0;
+    response_ready = 1'b0;
+    set_traffic(0, 1'b0, 100);
+
+    reset_dut();
+    program_hashes();
+    finish_test("init");
+    test_epochs();
+    test_token_read();
+    test_token_between_lookups();
+    test_stream("stream_idle_slots", 1500, 1'b0);
+    test_stream("stream_full_rate", 600, 1'b1);
+    test_stash();
+    for (int i = 0; i < fill_seeds; i++) test_fill(11 + i, (i == 0) ? 50 : 0);
+
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0) $fatal(1, "tb_exact failed");
+    $finish;
+  end
+
+endmodule
