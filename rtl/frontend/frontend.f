@@ -1,0 +1,1 @@
+${DTX_ROOT}/rtl/frontend/dtx_front_end.sv

@@ -1,0 +1,84 @@
+// Header buffer of one source
+
+`include "dtx_assert.svh"
+
+module dtx_output_hdr_buffer
+  import dtx_pkg::*;
+  import dtx_output_pkg::*;
+#(
+    parameter int unsigned ROWS = 256,
+    localparam int unsigned ROW_W = $clog2(ROWS),
+    localparam int unsigned BANK_DEPTH = ROWS / HDR_BANKS,
+    localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Whole header in one cycle
+    input logic                       write_i,
+    input logic [          ROW_W-1:0] write_row_i,
+    input logic [     HDR_ROWS_W-1:0] write_rows_i,
+    input logic [8*HDR_MAX_BYTES-1:0] write_data_i,
+
+    // One row per cycle
+    input  logic                   read_i,
+    input  logic [      ROW_W-1:0] read_row_i,
+    output logic [AXIS_DATA_W-1:0] read_data_o
+);
+
+  logic [HDR_BANKS-1:0] bank_write;
+  logic [HDR_BANKS-1:0][BANK_ADDR_W-1:0] bank_waddr;
+  logic [HDR_BANKS-1:0][AXIS_DATA_W-1:0] bank_wdata;
+  logic [HDR_BANKS-1:0][AXIS_DATA_W-1:0] bank_rdata;
+  logic [HDR_BANK_W-1:0] read_bank_q;
+
+  // Spread the header rows over the banks
+  always_comb begin
+    for (int bank = 0; bank < HDR_BANKS; bank++) begin
+      logic [HDR_BANK_W-1:0] slot;
+      slot = HDR_BANK_W'(bank) - write_row_i[HDR_BANK_W-1:0];
+      bank_write[bank] = write_i && (HDR_ROWS_W'(slot) < write_rows_i);
+      bank_waddr[bank] = BANK_ADDR_W'((write_row_i + ROW_W'(slot)) >> HDR_BANK_W);
+      bank_wdata[bank] = '0;
+      for (int i = 0; i < HDR_ROWS; i++) begin
+        if (slot == HDR_BANK_W'(i)) begin
+          bank_wdata[bank] = write_data_i[i*AXIS_DATA_W+:AXIS_DATA_W];
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < HDR_BANKS; bank++) begin : gen_bank
+    dtx_ram_1r1w #(
+        .WIDTH(AXIS_DATA_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .write_i(bank_write[bank]),
+        .waddr_i(bank_waddr[bank]),
+        .wdata_i(bank_wdata[bank]),
+        .read_i (read_i && (read_row_i[HDR_BANK_W-1:0] == HDR_BANK_W'(bank))),
+        .raddr_i(read_row_i[ROW_W-1:HDR_BANK_W]),
+        .rdata_o(bank_rdata[bank])
+    );
+  end
+
+  // Select the bank read in the previous cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_bank_q <= '0;
+    end else if (read_i) begin
+      read_bank_q <= read_row_i[HDR_BANK_W-1:0];
+    end
+  end
+
+  assign read_data_o = bank_rdata[read_bank_q];
+
+  if (ROWS < 2 * HDR_BANKS || ROWS > 2 ** HDR_PTR_W || (ROWS & (ROWS - 1)) != 0)
+  begin : gen_rows_check
+    $error("ROWS must be a power of two from 16 to 256");
+  end
+
+  `DTX_ASSERT(write_rows_bound_a, write_i |-> (write_rows_i <= HDR_ROWS_W'(HDR_ROWS)))
+
+endmodule
