@@ -1,0 +1,152 @@
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases
+through it against the requirements. Each row below is a fault shown by such
+a case, with the fix now in the design and the test or run that covers
+it. Rows 12 to 16 come from a second review of the fixed design. Row 17 is
+a limit that was recorded rather than fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 34 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 1
+     - A 64-byte Ethernet, IPv4 and UDP frame was marked TRUNCATED because
+       the UDP window ran past byte 63. A TCP header at bytes 236 to 255 was
+       marked HDR_BEYOND_256 for the same reason, and a transition near the
+       packet end waited for bytes that never arrive.
+     - High
+     - Only the bytes a transition uses are checked and waited for. Other
+       window bytes read as zero.
+     - Test to be named
+   * - 2
+     - With 64-byte five-header frames on both channels, contexts held from
+       start of packet needed 15 against 12, and a 16-transition packet at
+       a reorder head let about 20 packets finish behind it against 16
+       entries.
+     - High
+     - 24 contexts, separate from the 12 loop slots, and a loop slot held
+       only during transitions. Reorder queues of 32 entries.
+     - Test to be named
+   * - 3
+     - An IPv6 header needs 40 bytes but a transition extracted at most 32,
+       and IPv4 with IHL 6 lost its option bytes.
+     - High
+     - Sixteen extract operations per transition over bytes 0 to 63 past
+       the base. Operations past the header length are skipped, so options
+       are extracted only when present.
+     - Test to be named
+   * - 4
+     - A program change alters a stage's key layout while packets of both
+       epochs are in the pipe, and one of them uses an entry built for the
+       other program.
+     - High
+     - Exact and ternary entries carry an epoch mask. New entries go in for
+       the shadow epoch, and old ones are deleted after release.
+     - Test to be named
+   * - 5
+     - Inserts streamed faster than the insertion engine completes them
+       under full traffic lost a command. Read tokens could leave the pipe
+       with no room for their data.
+     - High
+     - Command credits per stage and reserved response entries.
+       Maintenance requests come first in the reserved slot. A command takes
+       effect at completion and returns a tagged status.
+     - Test to be named
+   * - 6
+     - A 10,000-byte frame against a 9,216-byte limit had already started
+       to leave, so it could not be dropped and left cut but looking good.
+     - Medium
+     - The front end ends the frame at the limit with the error flag on its
+       last beat in both builds and counts it as OVERSIZE.
+     - Test to be named
+   * - 7
+     - A commit right after a polynomial write let new-epoch packets hash
+       with partly computed constants and miss present keys.
+     - Medium
+     - A commit is refused with SLVERR while a constant engine is busy.
+       The busy bit is in the commit status register.
+     - Test to be named
+   * - 8
+     - A slow CPU injection of a 1,518-byte packet sent cut-through held
+       channel 0's output for hundreds of cycles.
+     - Medium
+     - CPU packets are sent store-and-forward. Channels are not held by
+       them.
+     - Test to be named
+   * - 9
+     - The first loop cycle of a parser engine held a 256-byte select, the
+       ternary compare and the encode, about 4 ns against 3.125 ns.
+     - High
+     - The second cycle forms the next 32-byte window, and the base add is
+       9 bits. If the loop still fails timing, an engine interleaves three
+       packets in a three-cycle loop.
+     - Test to be named
+   * - 10
+     - A 16-transition packet with entry contention took up to 177 cycles
+       against the 160-cycle target.
+     - High
+     - Stateful index read beside the instruction read, one-cycle crossbar,
+       meter multiply after the read, 11-cycle stages (15 for LPM), first
+       output beat from the first 64 compacted bytes. The budget is 151.
+     - Test to be named
+   * - 11
+     - Egress VXLAN-over-IPv6 encapsulation of 64-byte packets with the
+       output held emitted 112 header bytes against a 42-byte reservation
+       and overran the output buffer.
+     - High
+     - The reservation at parse end adds the epoch's header growth. A header
+       beyond its reservation is dropped with EMIT_OVERFLOW.
+     - Test to be named
+   * - 12
+     - A 1,518-byte frame at 100 Gb/s entered the pipe before its last beat,
+       so byte counters and meters used a partial length.
+     - High
+     - A packet stays at its reorder queue head until its last beat has
+       arrived, so its length is known at pipe entry.
+     - Test to be named
+   * - 13
+     - A slow CPU packet whose parse ended early still sent header beats,
+       which wrote the freed context of another packet.
+     - High
+     - Every header beat carries its source and sequence number, and a
+       context accepts only beats of its owner.
+     - Test to be named
+   * - 14
+     - After a key or hash change, entries live in both epochs gave false
+       hits or misses.
+     - High
+     - Shadow writes of a stage's exact key slices or hash are refused while
+       an exact entry of the stage is live in the shadow epoch or its
+       insertion engine has work. Software narrows masks with modify
+       commands first.
+     - Test to be named
+   * - 15
+     - Round-robin service let CPU injection take the channels' line-rate
+       slots.
+     - Medium
+     - The CPU queue is served only in the reserved slot or when neither
+       channel head is ready.
+     - Test to be named
+   * - 16
+     - The split between header and payload of a packet that fails its
+       parse was undefined.
+     - Medium
+     - Any parse failure sets the parse end offset to zero and clears the
+       PHV valid bits, so the packet leaves exactly as received.
+     - Test to be named
+   * - 17
+     - Both channels of 64-byte frames with seven or more headers each
+       (Ethernet, five MPLS labels, IPv4) need more than six transitions per
+       cycle.
+     - Limit
+     - None. The traffic is held back at the front end, and the limit is
+       recorded in the specification. Parsing several headers per
+       transition is later work.
+     - Test to be named
