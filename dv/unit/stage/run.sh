@@ -1,0 +1,39 @@
+#!/usr/bin/env bash
+# Build and run the stage unit testbench
+set -euo pipefail
+
+here="$(cd "$(dirname "$0")" && pwd)"
+export DTX_ROOT="$(cd "$here/../../.." && pwd)"
+build="${BUILD_DIR:-/work/build/stage}"
+seed="${SEED:-1}"
+mkdir -p "$build"
+
+# Use the exact-match and hash units when they are present, else the stand-ins
+if [[ -f "$DTX_ROOT/rtl/stage/exact.f" && -z "${STAGE_STUBS:-}" ]] &&
+   ls "$DTX_ROOT"/rtl/stage/dtx_exact_match.sv >/dev/null 2>&1; then
+  units=(-f "$DTX_ROOT/rtl/stage/exact.f")
+  defines=()
+  echo "run.sh: using the exact-match and hash units from rtl/stage"
+else
+  units=("$here/stubs/dtx_stage_hash.sv" "$here/stubs/dtx_exact_match.sv")
+  defines=(+define+STAGE_STUBS)
+  echo "run.sh: using the stand-in exact-match and hash units"
+fi
+
+echo "run.sh: building in $build"
+verilator --binary --timing --assert -j 0 -MAKEFLAGS "OPT_FAST=-O1" -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique \
+  --top-module tb_stage --Mdir "$build/obj" -o tb_stage \
+  "${defines[@]}" \
+  -f "$DTX_ROOT/rtl/common.f" \
+  "${units[@]}" \
+  -f "$DTX_ROOT/rtl/stage/stage.f" \
+  "$here/stage_tb_pkg.sv" "$here/tb_stage.sv" > "$build/build.log" 2>&1 || {
+  tail -40 "$build/build.log"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+echo "run.sh: running with seed $seed"
+"$build/obj/tb_stage" +verilator+seed+"$seed" +verilator+rand+reset+2 | tee "$build/run.log"
+grep -q ", 0 failed" "$build/run.log"
