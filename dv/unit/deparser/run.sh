@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+# Build and run the deparser unit testbench
+set -euo pipefail
+
+here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
+export DTX_ROOT="${DTX_ROOT:-$(cd "${here}/../../.." && pwd)}"
+build="${BUILD_DIR:-/work/build/deparser}"
+seed="${SEED:-1}"
+jobs="$(nproc 2>/dev/null || echo 2)"
+
+mkdir -p "${build}"
+echo "building in ${build}"
+verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+  -j "${jobs}" --Mdir "${build}/obj" --top-module dtx_deparser_tb -o dtx_deparser_tb \
+  -f "${DTX_ROOT}/rtl/common.f" -f "${DTX_ROOT}/rtl/deparser/deparser.f" \
+  "${here}/dtx_deparser_ref_pkg.sv" "${here}/dtx_deparser_tb.sv" > "${build}/build.log" 2>&1 || {
+  tail -40 "${build}/build.log"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+echo "running seed ${seed}"
+log="${build}/run.log"
+set +e
+"${build}/obj/dtx_deparser_tb" +seed="${seed}" ${TEST:+"+test=${TEST}"} +verilator+rand+reset+2 +verilator+seed+"${seed}" | tee "${log}"
+status=${PIPESTATUS[0]}
+set -e
+summary="$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "${log}" | tail -1 || true)"
+if [[ -z "${summary}" ]]; then
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+failed="$(echo "${summary}" | sed -E 's/.* ([0-9]+) failed/\1/')"
+if [[ "${status}" -ne 0 || "${failed}" -ne 0 ]]; then
+  exit 1
+fi
