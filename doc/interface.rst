@@ -261,19 +261,23 @@ CPU sideband
 Traffic-manager sideband
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table:: tm_user_t (97 bits)
+.. list-table:: tm_user_t (99 bits)
    :header-rows: 1
    :widths: 15 25 60
 
    * - Bits
      - Field
      - Meaning
-   * - 96:65
+   * - 98:67
      - ``timestamp``
      - First beat. Pipe-entry cycle count.
-   * - 64:49
+   * - 66:51
      - ``length``
      - First beat. Length of the packet as it leaves, in bytes.
+   * - 50:49
+     - ``src``
+     - First beat. Source of the packet (0 channel 0, 1 channel 1, 2 CPU),
+       which tells channel and CPU sequence numbers apart.
    * - 48:33
      - ``seq``
      - First beat. Sequence number of the packet's source.
@@ -697,8 +701,8 @@ Index 0 to 3 is the checksum unit.
 Tokens
 ------
 
-You issue a token by writing its data to staging words 0 to 7 (token data
-bits 255 to 0, word 0 holding bits 31 to 0), its address to ``TOKEN_ADDR``,
+You issue a token by writing its data to staging words 0 to 15 (token data
+bits 511 to 0, word 0 holding bits 31 to 0), its address to ``TOKEN_ADDR``,
 then its stage, operation and tag to ``TOKEN_CMD``. Operation code 15 is
 refused.
 

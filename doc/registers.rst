@@ -60,7 +60,7 @@ Address    Name                   Access  Reset
 0x0058     TOKEN_STATUS           RO      0x0000_0000
 0x0060     RESP_STATUS            RO      0x0000_0000
 0x0064     RESP_POP               WO      
-0x0080     RESP_DATA0..7          RO      0x0000_0000
+0x0080     RESP_DATA0..15         RO      0x0000_0000
 0x0100     STAGING0..15           RW      0x0000_0000
 0x0200     PKT_IN0..2             RO      0x0000_0000
 0x0210     PKT_OUT0..2            RO      0x0000_0000
@@ -196,7 +196,7 @@ Bits not listed read as zero and are ignored on writes.
      - Bits 32n+31 to 32n of the oldest response's data, zero when empty.
    * - STAGINGn
      - 31:0
-     - Bits 32n+31 to 32n of the configuration word. Words 0 to 7 also
+     - Bits 32n+31 to 32n of the configuration word. The same words also
        form the data of the next token.
    * - Counters
      - 31:0

@@ -1055,7 +1055,7 @@ deep packet.
 Tokens and responses
 ~~~~~~~~~~~~~~~~~~~~
 
-A token carries a stage, an operation, a tag, a 24-bit address and 256 bits
+A token carries a stage, an operation, a tag, a 24-bit address and 512 bits
 of data. Software builds it in the staging words and ``TOKEN_ADDR`` and
 queues it by writing ``TOKEN_CMD``. The queue holds 16 tokens and issues
 them in order. The issue conditions, the response buffer and its registers

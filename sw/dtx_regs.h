@@ -36,7 +36,7 @@
 #define DTX_REG_RESP_STATUS           0x0060u
 #define DTX_REG_RESP_POP              0x0064u
 #define DTX_REG_RESP_DATA             0x0080u
-#define DTX_RESP_DATA_WORDS           8u
+#define DTX_RESP_DATA_WORDS           16u
 
 /* Staging words, word 0 holds bits 31 to 0 */
 #define DTX_REG_STAGING               0x0100u

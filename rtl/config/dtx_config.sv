@@ -496,11 +496,11 @@ module dtx_config
   // Decode the read
   reg_addr_t read_addr;
   logic [3:0] staging_word;
-  logic [2:0] resp_word;
+  logic [3:0] resp_word;
 
   assign read_addr = {ar_addr_q, 2'b00};
   assign staging_word = read_addr[5:2];
-  assign resp_word = read_addr[4:2];
+  assign resp_word = read_addr[5:2];
 
   always_comb begin
     read_error = 1'b0;
@@ -548,7 +548,7 @@ module dtx_config
         end
       end
       default: begin
-        if (read_addr[REG_ADDR_W-1:5] == REG_RESP_DATA[REG_ADDR_W-1:5]) begin
+        if (read_addr[REG_ADDR_W-1:6] == REG_RESP_DATA[REG_ADDR_W-1:6]) begin
           read_data = resp_valid ? resp_head.data[32*resp_word+:32] : '0;
         end else if (read_addr[REG_ADDR_W-1:6] == REG_STAGING[REG_ADDR_W-1:6]) begin
           read_data = staging_q[staging_word];

@@ -115,6 +115,7 @@ module dtx_output_rejoin
       user.timestamp      = plan_q.timestamp;
       user.length         = plan_q.out_len;
       user.seq            = plan_q.seq;
+      user.src            = plan_q.src;
       user.epoch          = plan_q.epoch;
       user.mirror_session = plan_q.mirror_session;
       user.egress_queue   = plan_q.egress_queue;

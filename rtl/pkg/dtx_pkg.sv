@@ -533,7 +533,7 @@ package dtx_pkg;
   } bank_regs_t;
 
   // Tokens
-  localparam int unsigned TOKEN_DATA_W = 256;
+  localparam int unsigned TOKEN_DATA_W = 512;
   localparam int unsigned TOKEN_ADDR_W = 24;
   localparam int unsigned TAG_W = 8;
   localparam int unsigned TOKEN_QUEUE_DEPTH = 16;
@@ -693,6 +693,7 @@ package dtx_pkg;
   typedef struct packed {
     logic [31:0] timestamp;
     logic [15:0] length;
+    logic [1:0]  src;
     seq_t        seq;
     logic        epoch;
     logic [7:0]  mirror_session;

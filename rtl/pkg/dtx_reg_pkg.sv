@@ -39,7 +39,7 @@ package dtx_reg_pkg;
   localparam reg_addr_t REG_RESP_STATUS = 16'h0060;
   localparam reg_addr_t REG_RESP_POP = 16'h0064;
   localparam reg_addr_t REG_RESP_DATA = 16'h0080;
-  localparam int unsigned RESP_DATA_WORDS = 8;
+  localparam int unsigned RESP_DATA_WORDS = 16;
 
   // Staging words, word 0 holds bits 31 to 0
   localparam reg_addr_t REG_STAGING = 16'h0100;

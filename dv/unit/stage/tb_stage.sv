@@ -365,6 +365,19 @@ module tb_stage;
         1: mi.next.imm = 32'h1 << (8 * width_bytes(int'(mi.next.container) % 112) - 1);
         default: mi.next.imm = $urandom;
       endcase
+      // Give the first twelve actions every comparison on both sides of its value
+      if (a < 12) begin
+        int c;
+        c = int'(mi.next.container) % 112;
+        mi.next.kind = PRED_COMPARE;
+        mi.next.container = 7'(c);
+        mi.next.compare = compare_e'(a % 6);
+        ins[c].op = ALU_SET;
+        ins[c].src = OPD_IMM;
+        ins[c].imm = 16'($urandom_range(2, 200));
+        mi.next.imm = (a < 6) ? 32'(ins[c].imm & width_mask(c)) - 32'd1 :
+            32'(ins[c].imm & width_mask(c)) + 32'd1;
+      end
       mi.stateful = '0;
       mi.disposition = disposition_e'($urandom_range(0, 3));
       mi.reason = 6'($urandom);
