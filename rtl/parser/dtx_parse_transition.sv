@@ -1,0 +1,147 @@
+// Parse transition checks
+
+module dtx_parse_transition
+  import dtx_pkg::*;
+  import dtx_parser_pkg::*;
+(
+    input  window_t                        window_i,
+    input  hdr_offset_t                    base_i,
+    input  count_t                         count_i,
+    input  hdr_offset_t                    received_i,
+    input  logic                           ended_i,
+    input  logic                           hit_i,
+    input  hdr_length_t                    length_i,
+    input  hdr_offset_t                    min_length_i,
+    input  parse_end_e                     end_code_i,
+    input  reason_t                        reject_reason_i,
+    input  logic                           match_used_i,
+    input  logic        [MATCH_SPAN_W-1:0] match_last_i,
+    output step_e                          step_o,
+    output outcome_t                       outcome_o,
+    output hdr_offset_t                    length_o,
+    output hdr_offset_t                    next_base_o,
+    output hdr_offset_t                    need_o
+);
+
+  localparam int unsigned FIELD_W = 16;
+  localparam int unsigned SCALED_W = FIELD_W + 7;
+  localparam int unsigned SUM_W = SCALED_W + 1;
+
+  logic        [     FIELD_W-1:0] field_value;
+  logic        [     FIELD_W-1:0] field_shifted;
+  logic        [    SCALED_W-1:0] field_scaled;
+  logic        [       SUM_W-1:0] field_length;
+  hdr_offset_t                    length;
+  logic                           fixed_used;
+  logic        [REL_OFFSET_W-1:0] fixed_rel;
+  logic        [ABS_OFFSET_W-1:0] fixed_abs;
+  logic                           fixed_beyond;
+  logic                           fixed_missing;
+  logic                           used;
+  logic        [REL_OFFSET_W-1:0] last_rel;
+  logic        [ABS_OFFSET_W-1:0] last_abs;
+  logic                           beyond;
+  logic                           missing;
+  logic                           bad_length;
+  logic                           last_transition;
+  count_t                         transitions;
+
+  // Read the length field, two window bytes with zero past the window
+  always_comb begin
+    field_value[15:8] = window_i[length_i.field_offset];
+    field_value[7:0]  = (length_i.field_offset == WINDOW_OFFSET_W'(WINDOW_BYTES - 1)) ?
+        8'h00 : window_i[length_i.field_offset+1'b1];
+  end
+
+  // Scale the field and saturate at 511
+  assign field_shifted = (field_value & length_i.field_mask) >> length_i.field_shift;
+  assign field_scaled  = SCALED_W'(field_shifted) << length_i.scale_shift;
+  assign field_length  = SUM_W'(field_scaled) + SUM_W'(length_i.add);
+
+  always_comb begin
+    if (!length_i.from_field) begin
+      length = length_i.add;
+    end else if (|field_length[SUM_W-1:HDR_OFFSET_W]) begin
+      length = '1;
+    end else begin
+      length = field_length[HDR_OFFSET_W-1:0];
+    end
+  end
+
+  // Find the last match or length field byte, whose position does not depend on the length
+  always_comb begin
+    fixed_used = match_used_i;
+    fixed_rel  = REL_OFFSET_W'(match_last_i);
+    if (hit_i && length_i.from_field) begin
+      fixed_used = 1'b1;
+      if (REL_OFFSET_W'(length_i.field_offset) + 1'b1 > fixed_rel) begin
+        fixed_rel = REL_OFFSET_W'(length_i.field_offset) + 1'b1;
+      end
+    end
+  end
+
+  assign fixed_abs     = ABS_OFFSET_W'(base_i) + ABS_OFFSET_W'(fixed_rel);
+  assign fixed_beyond  = fixed_used && (fixed_abs >= ABS_OFFSET_W'(HDR_REGION_BYTES));
+  assign fixed_missing = fixed_used && (fixed_abs >= ABS_OFFSET_W'(received_i));
+
+  // Add the header end; extract sources inside the header never lie past it
+  always_comb begin
+    used     = fixed_used;
+    last_rel = fixed_rel;
+    if (hit_i && (length != '0)) begin
+      used = 1'b1;
+      if (REL_OFFSET_W'(length) - 1'b1 > last_rel) begin
+        last_rel = REL_OFFSET_W'(length) - 1'b1;
+      end
+    end
+  end
+
+  assign last_abs = ABS_OFFSET_W'(base_i) + ABS_OFFSET_W'(last_rel);
+  assign beyond = used && (last_abs >= ABS_OFFSET_W'(HDR_REGION_BYTES));
+  assign missing = used && (last_abs >= ABS_OFFSET_W'(received_i));
+
+  assign bad_length = (length < min_length_i) || ((length == '0) && (end_code_i == PARSE_CONTINUE));
+  assign last_transition = (count_i == count_t'(MAX_TRANSITIONS - 1));
+  assign transitions = count_i + 1'b1;
+
+  // Apply the checks in order, the first failing one wins
+  always_comb begin
+    step_o                = STEP_FINISH;
+    outcome_o.fail        = 1'b1;
+    outcome_o.reason      = RSN_NONE;
+    outcome_o.parse_end   = '0;
+    outcome_o.transitions = transitions;
+    if (fixed_beyond) begin
+      outcome_o.reason = RSN_HDR_BEYOND_256;
+    end else if (fixed_missing && !ended_i) begin
+      step_o = STEP_WAIT;
+    end else if (beyond) begin
+      outcome_o.reason = RSN_HDR_BEYOND_256;
+    end else if (missing && ended_i) begin
+      outcome_o.reason = RSN_TRUNCATED;
+    end else if (missing) begin
+      step_o = STEP_WAIT;
+    end else if (hit_i && bad_length) begin
+      outcome_o.reason = RSN_BAD_LENGTH;
+    end else if (!hit_i) begin
+      outcome_o.reason = RSN_NO_MATCH;
+    end else if ((end_code_i == PARSE_CONTINUE) && last_transition) begin
+      outcome_o.reason = RSN_TOO_DEEP;
+    end else if (end_code_i == PARSE_CONTINUE) begin
+      step_o         = STEP_CONTINUE;
+      outcome_o.fail = 1'b0;
+    end else if (end_code_i == PARSE_ACCEPT) begin
+      outcome_o.fail      = 1'b0;
+      outcome_o.parse_end = base_i + length;
+    end else begin
+      outcome_o.reason = reject_reason_i;
+    end
+  end
+
+  assign length_o = length;
+  assign next_base_o = base_i + length;
+  // Wait for the fields first, because a length read from missing bytes is not yet valid
+  assign need_o = fixed_missing ? fixed_abs[HDR_OFFSET_W-1:0] + 1'b1 :
+      last_abs[HDR_OFFSET_W-1:0] + 1'b1;
+
+endmodule
