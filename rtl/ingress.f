@@ -3,6 +3,8 @@
 -f ${DTX_ROOT}/rtl/parser/parser.f
 -f ${DTX_ROOT}/rtl/reorder/reorder.f
 -f ${DTX_ROOT}/rtl/stage/exact.f
+-f ${DTX_ROOT}/rtl/stage/lpm.f
+-f ${DTX_ROOT}/rtl/stage/stateful.f
 -f ${DTX_ROOT}/rtl/stage/stage.f
 -f ${DTX_ROOT}/rtl/deparser/deparser.f
 -f ${DTX_ROOT}/rtl/output/output.f

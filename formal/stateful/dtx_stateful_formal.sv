@@ -134,12 +134,12 @@ module dtx_stateful_formal
   logic [TOKEN_DATA_W-1:0] read_data;
 
   dtx_stateful #(
-      .STAGE        ('0),
       .ENTRIES      (ENTRIES),
       .METER_ENTRIES(METER_ENTRIES)
   ) u_dut (
       .clk_i        (clk_i),
       .rst_ni       (reset_n),
+      .stage_i      ('0),
       .req_valid_i  (packet7),
       .req_index_i  (index_i),
       .op_i         (op),

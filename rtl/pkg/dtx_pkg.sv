@@ -265,7 +265,7 @@ package dtx_pkg;
   localparam int unsigned EGRESS_STAGES = 4;
   localparam int unsigned STAGE_W = 4;
   localparam int unsigned STAGE_LATENCY = 11;
-  localparam int unsigned LPM_STAGE_LATENCY = 15;
+  localparam int unsigned LPM_STAGE_LATENCY = 16;
 
   typedef logic [STAGE_W-1:0] stage_t;
 

@@ -4,19 +4,23 @@
 
 module dtx_action_engine
   import dtx_pkg::*;
-#(
-    parameter stage_t STAGE = '0
-) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  cfg_write_t                                cfg_write_i,
-    input  slot_t                                     slot_i,
-    input  logic                                      apply_i,
-    input  action_id_t                                action_id_i,
-    input  action_data_t                              action_data_i,
-    input  logic         [NUM_HASHES-1:0][HASH_W-1:0] hash_i,
-    input  logic         [          31:0]             stateful_i,
-    output slot_t                                     slot_o
+  import dtx_stateful_pkg::*;
+(
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  stage_t                                      stage_i,
+    input  cfg_write_t                                  cfg_write_i,
+    input  slot_t                                       slot_i,
+    input  logic                                        apply_i,
+    input  action_id_t                                  action_id_i,
+    input  action_data_t                                action_data_i,
+    input  logic         [  NUM_HASHES-1:0][HASH_W-1:0] hash_i,
+    input  logic         [            31:0]             stateful_i,
+    input  logic                                        read_valid_i,
+    input  logic         [TOKEN_DATA_W-1:0]             read_data_i,
+    output sf_op_e                                      stateful_op_o,
+    output logic         [ SF_RESULT_W-1:0]             stateful_operand_o,
+    output slot_t                                       slot_o
 );
 
   localparam int unsigned ALU_SLICE_W = $bits(alu_slice_t);
@@ -48,6 +52,7 @@ module dtx_action_engine
   hashes_t read_hash_q;
   logic [ACTION_SLICES-1:0] read_written_q;
   instr_t instr_d;
+  logic [META_BYTES-1:0][7:0] read_meta_bytes;
 
   // ALUs, position 9
   slot_kind_e alu_kind_q;
@@ -71,7 +76,7 @@ module dtx_action_engine
 
   // Decode configuration writes
   assign write_hit = cfg_write_i.valid && (cfg_write_i.target == CFG_ACTION) &&
-      (cfg_write_i.stage == STAGE) &&
+      (cfg_write_i.stage == stage_i) &&
       (cfg_write_i.index < CFG_INDEX_W'(NUM_ACTIONS * ACTION_SLICES));
   assign write_action = cfg_write_i.index[SLICE_SEL_W+:ACTION_ID_W];
   assign write_slice = cfg_write_i.index[SLICE_SEL_W-1:0];
@@ -150,6 +155,31 @@ module dtx_action_engine
         instr_d.meta = slices[ACTION_META_SLICE][META_SLICE_W-1:0];
       end
     end
+  end
+
+  // Pick the stateful operand from the entering PHV and metadata
+  assign read_meta_bytes = meta_bytes(read_slot_q.meta);
+  assign stateful_op_o   = instr_d.meta.stateful.op;
+
+  always_comb begin
+    logic [6:0] select;
+    select = instr_d.meta.stateful.select;
+    stateful_operand_o = '0;
+    unique case (instr_d.meta.stateful.src)
+      OPD_IMM: stateful_operand_o = SF_RESULT_W'(select);
+      OPD_DATA: stateful_operand_o = SF_RESULT_W'(read_data_q);
+      OPD_CONTAINER:
+      stateful_operand_o = SF_RESULT_W'(container_value(read_slot_q.phv.data, select));
+      OPD_HASH: stateful_operand_o = SF_RESULT_W'(read_hash_q[select[1:0]]);
+      OPD_META: begin
+        for (int b = 0; b < SF_RESULT_W / 8; b++) begin
+          if (int'(select[4:0]) + b < META_BYTES) begin
+            stateful_operand_o[SF_RESULT_W-1-8*b-:8] = read_meta_bytes[int'(select[4:0])+b];
+          end
+        end
+      end
+      default: ;
+    endcase
   end
 
   // Register the instruction for the ALUs
@@ -257,7 +287,7 @@ module dtx_action_engine
     endcase
   end
 
-  // Register the ALU results
+  // Register the ALU results, with stateful read data for a token
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_kind_q  <= SLOT_EMPTY;
@@ -273,6 +303,9 @@ module dtx_action_engine
     if (alu_apply_q) begin
       next_slot_q.phv  <= alu_phv;
       next_slot_q.meta <= alu_meta;
+    end
+    if (read_valid_i) begin
+      next_slot_q.token.data <= read_data_i;
     end
     next_pred_q <= alu_instr_q.meta.next;
   end
@@ -375,5 +408,6 @@ module dtx_action_engine
   `DTX_ASSERT(ImemWriteNoPacket, (ram_write & ram_read) == '0)
   `DTX_ASSERT_KNOWN(EngineApplyKnown, apply_i)
   `DTX_ASSERT_KNOWN(EngineKindKnown, slot_o.kind)
+  `DTX_ASSERT(ReadDataInToken, read_valid_i |-> (alu_kind_q == SLOT_TOKEN))
 
 endmodule

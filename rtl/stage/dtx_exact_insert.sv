@@ -4,11 +4,10 @@
 
 module dtx_exact_insert
   import dtx_pkg::*;
-#(
-    parameter stage_t STAGE = '0
-) (
+(
     input  logic                                                      clk_i,
     input  logic                                                      rst_ni,
+    input  stage_t                                                    stage_i,
     input  logic                                                      init_done_i,
     input  logic                                                      command_valid_i,
     // The queue keeps only the operation, tag and entry of a command token
@@ -580,7 +579,7 @@ module dtx_exact_insert
       response_q <= '0;
     end else if (state_q == ST_DONE && response_free) begin
       response_q.valid  <= 1'b1;
-      response_q.stage  <= STAGE;
+      response_q.stage  <= stage_i;
       response_q.tag    <= command.tag;
       response_q.status <= status_q;
       response_q.data   <= '0;

@@ -4,11 +4,10 @@
 
 module dtx_exact_match
   import dtx_pkg::*;
-#(
-    parameter stage_t STAGE = '0
-) (
+(
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
+    input  stage_t                                      stage_i,
     input  logic                                        lookup_valid_i,
     input  logic         [ EXACT_KEY_W-1:0]             lookup_key_i,
     input  epoch_t                                      lookup_epoch_i,
@@ -50,7 +49,7 @@ module dtx_exact_match
   logic                  token_command;
   logic [READ_WAY_W-1:0] token_way;
 
-  assign exact_token = token_valid_i && (token_i.stage == STAGE) && (token_is_command(
+  assign exact_token = token_valid_i && (token_i.stage == stage_i) && (token_is_command(
       token_i.op
   ) || token_i.op == TOK_EXACT_READ);
   assign token_read = exact_token && (token_i.op == TOK_EXACT_READ);
@@ -90,11 +89,10 @@ module dtx_exact_match
   // The engine owns a way slot only when neither a lookup nor an exact token is at this position
   assign engine_grant = !init_active_q && !lookup_valid_i && !exact_token;
 
-  dtx_exact_insert #(
-      .STAGE(STAGE)
-  ) u_insert (
+  dtx_exact_insert u_insert (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .stage_i         (stage_i),
       .init_done_i     (!init_active_q),
       .command_valid_i (token_command),
       .command_i       (token_i),

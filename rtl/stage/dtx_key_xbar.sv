@@ -5,11 +5,11 @@
 module dtx_key_xbar
   import dtx_pkg::*;
 #(
-    parameter stage_t                       STAGE = '0,
-    parameter logic   [NUM_TABLE_KINDS-1:0] KINDS = 4'b0001
+    parameter logic [NUM_TABLE_KINDS-1:0] KINDS = 4'b0001
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
+    input  stage_t      stage_i,
     input  cfg_write_t  cfg_write_i,
     input  logic        valid_i,
     input  epoch_t      epoch_i,
@@ -36,7 +36,7 @@ module dtx_key_xbar
 
   // Decode configuration writes
   assign write_hit = cfg_write_i.valid && (cfg_write_i.target == CFG_XBAR) &&
-      (cfg_write_i.stage == STAGE) && (cfg_write_i.index < CFG_INDEX_W'(SLICES * NUM_TABLE_KINDS));
+      (cfg_write_i.stage == stage_i) && (cfg_write_i.index < CFG_INDEX_W'(SLICES * NUM_TABLE_KINDS));
   assign write_kind = cfg_write_i.index[SLICE_W+:KIND_W];
   assign write_slice = cfg_write_i.index[SLICE_W-1:0];
 

@@ -5,11 +5,10 @@
 module dtx_lpm
   import dtx_pkg::*;
   import dtx_lpm_pkg::*;
-#(
-    parameter stage_t STAGE = '0
-) (
+(
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  stage_t                          stage_i,
     input  logic                            lookup_valid_i,
     input  logic                            lookup_v6_i,
     input  logic         [            63:0] lookup_addr_i,
@@ -76,7 +75,7 @@ module dtx_lpm
   logic        [  TOKEN_DATA_W-1:0] read_data_q;
 
   // Decode tokens of this unit
-  assign lpm_token = token_valid_i && (token_i.stage == STAGE) &&
+  assign lpm_token = token_valid_i && (token_i.stage == stage_i) &&
       (token_i.op inside {TOK_LPM_WRITE, TOK_LPM_READ});
   assign token_write = lpm_token && (token_i.op == TOK_LPM_WRITE);
   assign token_read = lpm_token && (token_i.op == TOK_LPM_READ);

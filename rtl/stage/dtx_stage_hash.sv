@@ -4,11 +4,10 @@
 
 module dtx_stage_hash
   import dtx_pkg::*;
-#(
-    parameter stage_t STAGE = '0
-) (
+(
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
+    input  stage_t                                  stage_i,
     input  cfg_write_t                              cfg_write_i,
     input  logic                                    pipe_valid_i,
     input  key_t                                    pipe_key_i,
@@ -38,7 +37,7 @@ module dtx_stage_hash
 
   assign write_cfg = hash_cfg_t'(cfg_write_i.data[$bits(hash_cfg_t)-1:0]);
   assign write_hit = cfg_write_i.valid && (cfg_write_i.target == CFG_HASH) &&
-      (cfg_write_i.stage == STAGE) && (cfg_write_i.index < CFG_INDEX_W'(NUM_HASHES));
+      (cfg_write_i.stage == stage_i) && (cfg_write_i.index < CFG_INDEX_W'(NUM_HASHES));
 
   for (genvar h = 0; h < NUM_HASHES; h++) begin : g_hash
     hash_cfg_t                                                   cfg_q           [2];

@@ -6,7 +6,6 @@ module dtx_stateful
   import dtx_pkg::*;
   import dtx_stateful_pkg::*;
 #(
-    parameter  stage_t      STAGE         = '0,
     parameter  int unsigned ENTRIES       = SF_REG_ENTRIES,
     parameter  int unsigned METER_ENTRIES = SF_METER_ENTRIES,
     localparam int unsigned INDEX_W       = (ENTRIES > 1) ? $clog2(ENTRIES) : 1,
@@ -14,6 +13,7 @@ module dtx_stateful
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
+    input  stage_t                    stage_i,
     input  logic                      req_valid_i,
     input  logic   [  SF_INDEX_W-1:0] req_index_i,
     input  sf_op_e                    op_i,
@@ -38,7 +38,7 @@ module dtx_stateful
   logic               meter_read7;
   logic [INDEX_W-1:0] index7;
 
-  assign stateful_token = token_valid_i && (token_i.stage == STAGE) &&
+  assign stateful_token = token_valid_i && (token_i.stage == stage_i) &&
       (token_i.op inside {TOK_REG_WRITE, TOK_REG_READ, TOK_COUNTER_WRITE, TOK_COUNTER_READ,
                           TOK_METER_WRITE, TOK_METER_READ});
   assign reg_write7 = stateful_token && (token_i.op == TOK_REG_WRITE);

@@ -5,11 +5,10 @@
 module dtx_ternary
   import dtx_pkg::*;
   import dtx_lpm_pkg::*;
-#(
-    parameter stage_t STAGE = '0
-) (
+(
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  stage_t                          stage_i,
     input  logic                            lookup_valid_i,
     input  ternary_key_t                    lookup_key_i,
     input  epoch_t                          lookup_epoch_i,
@@ -96,7 +95,7 @@ module dtx_ternary
   logic                                                   read_valid_q;
 
   // Decode tokens of this table
-  assign table_token = token_valid_i && (token_i.stage == STAGE) &&
+  assign table_token = token_valid_i && (token_i.stage == stage_i) &&
       (token_i.op inside {TOK_TERNARY_WRITE, TOK_TERNARY_READ});
   assign write_entry = ternary_entry_t'(token_i.data[TERNARY_ENTRY_W-1:0]);
 

@@ -252,11 +252,11 @@ module dtx_core
   // Match-action stages
   for (genvar stage = 0; stage < NUM_STAGES; stage++) begin : g_stage
     dtx_stage #(
-        .STAGE   (stage_t'(stage)),
         .FEATURES(FEATURES[stage])
     ) u_stage (
         .clk_i           (clk_i),
         .rst_ni          (rst_n),
+        .stage_i         (stage_t'(stage)),
         .slot_i          (stage_slot[stage]),
         .slot_o          (stage_slot[stage+1]),
         .cfg_write_i     (cfg_write),

@@ -45,11 +45,10 @@ module tb_exact;
   logic                                        exact_busy;
   logic                                        init_done;
 
-  dtx_stage_hash #(
-      .STAGE(STAGE)
-  ) u_hash (
+  dtx_stage_hash u_hash (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .stage_i       (STAGE),
       .cfg_write_i   (cfg_write),
       .pipe_valid_i  (pipe_valid),
       .pipe_key_i    (pipe_key),
@@ -64,11 +63,10 @@ module tb_exact;
       .init_done_o   (hash_init_done)
   );
 
-  dtx_exact_match #(
-      .STAGE(STAGE)
-  ) dut (
+  dtx_exact_match dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .stage_i         (STAGE),
       .lookup_valid_i  (lookup_valid),
       .lookup_key_i    (lookup_key),
       .lookup_epoch_i  (lookup_epoch),

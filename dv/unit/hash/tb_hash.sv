@@ -21,11 +21,10 @@ module tb_hash;
   logic                                    banks_differ;
   logic                                    init_done;
 
-  dtx_stage_hash #(
-      .STAGE(STAGE)
-  ) dut (
+  dtx_stage_hash dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .stage_i       (STAGE),
       .cfg_write_i   (cfg_write),
       .pipe_valid_i  (pipe_valid),
       .pipe_key_i    (pipe_key),

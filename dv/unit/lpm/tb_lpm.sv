@@ -76,11 +76,10 @@ module tb_lpm;
   logic         [TOKEN_DATA_W-1:0] read_data;
   logic                            init_done;
 
-  dtx_lpm #(
-      .STAGE(STAGE)
-  ) dut (
+  dtx_lpm dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .stage_i       (STAGE),
       .lookup_valid_i(lookup_valid),
       .lookup_v6_i   (lookup_v6),
       .lookup_addr_i (lookup_addr),

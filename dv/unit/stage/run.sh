@@ -20,13 +20,22 @@ else
   echo "run.sh: using the stand-in exact-match and hash units"
 fi
 
+# Share simulation code among repeated modules when the configuration file is present
+sim_config=()
+if [[ -f "$DTX_ROOT/rtl/lint/sim.vlt" ]]; then
+  sim_config=("$DTX_ROOT/rtl/lint/sim.vlt")
+fi
+
 echo "run.sh: building in $build"
 verilator --binary --timing --assert -j 0 -MAKEFLAGS "OPT_FAST=-O1" -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
   --top-module tb_stage --Mdir "$build/obj" -o tb_stage \
   "${defines[@]}" \
+  "${sim_config[@]}" \
   -f "$DTX_ROOT/rtl/common.f" \
   "${units[@]}" \
+  -f "$DTX_ROOT/rtl/stage/lpm.f" \
+  -f "$DTX_ROOT/rtl/stage/stateful.f" \
   -f "$DTX_ROOT/rtl/stage/stage.f" \
   "$here/stage_tb_pkg.sv" "$here/tb_stage.sv" > "$build/build.log" 2>&1 || {
   tail -40 "$build/build.log"

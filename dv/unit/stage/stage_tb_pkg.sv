@@ -2,11 +2,42 @@
 
 package stage_tb_pkg;
   import dtx_pkg::*;
+  import dtx_lpm_pkg::*;
 
   typedef logic [NUM_HASHES-1:0][HASH_W-1:0] hashes_t;
 
   localparam int unsigned NUM_CLASSES = 3;
   localparam int unsigned NUM_META_OPS = 5;
+  localparam int unsigned SF_ENTRIES = 4096;
+
+  // A route, its prefix left-aligned in 64 bits
+  typedef struct {
+    logic [63:0]  prefix;
+    int           length;
+    int           record;
+    action_id_t   action_id;
+    action_data_t action_data;
+  } route_t;
+
+  // Return whether the top length bits of an address equal those of a prefix
+  function automatic bit prefix_match(logic [63:0] address, logic [63:0] prefix, int length);
+    if (length == 0) return 1;
+    return (address >> (64 - length)) == (prefix >> (64 - length));
+  endfunction
+
+  // Return the longest route matching an address, or -1
+  function automatic int longest_match(route_t routes[$], logic [63:0] address, int max_length);
+    int best;
+    best = -1;
+    foreach (routes[i]) begin
+      if (routes[i].length <= max_length && prefix_match(
+              address, routes[i].prefix, routes[i].length
+          ) && (best < 0 || routes[i].length > routes[best].length)) begin
+        best = i;
+      end
+    end
+    return best;
+  endfunction
 
   // Return the size class of a container: 0 is 8-bit, 1 is 16-bit, 2 is 32-bit
   function automatic int container_class(int c);
@@ -89,25 +120,39 @@ package stage_tb_pkg;
   endfunction
 
   class stage_model;
-    stage_t       stage;
-    bit           kinds     [           4];
-    xbar_sel_t    xbar      [           2] [ 4] [ 64];
-    table_cfg_t   tcfg      [           2] [ 4];
-    alu_instr_t   alu       [           2] [32] [112];
-    meta_instr_t  meta_instr[           2] [32];
-    hash_cfg_t    hcfg      [           2] [ 4];
-    exact_entry_t entries   [           $];
+    stage_t          stage;
+    bit              kinds             [            4];
+    xbar_sel_t       xbar              [            2] [ 4] [ 64];
+    table_cfg_t      tcfg              [            2] [ 4];
+    alu_instr_t      alu               [            2] [32] [112];
+    meta_instr_t     meta_instr        [            2] [32];
+    hash_cfg_t       hcfg              [            2] [ 4];
+    exact_entry_t    entries           [            $];
+    ternary_entry_t  tcam              [TERNARY_DEPTH];
+    route_t          routes4           [            $];
+    route_t          routes6           [            $];
+    lpm_record_t     records[int];
+    longint unsigned regs              [   SF_ENTRIES];
+    longint unsigned packets           [   SF_ENTRIES];
+    longint unsigned bytes             [   SF_ENTRIES];
 
     // Coverage of what applied packets executed
-    int           cov_alu   [ NUM_CLASSES] [16] [  8];
-    int           cov_meta  [NUM_META_OPS] [ 2];
-    int           cov_disp  [           4];
-    int           cov_pred  [           4] [ 2];
-    int           cov_cmp   [           8] [ 2];
-    int           cov_xbar  [           3];
-    int           hits;
-    int           misses;
-    int           applied;
+    int              cov_alu           [  NUM_CLASSES] [16] [  8];
+    int              cov_meta          [ NUM_META_OPS] [ 2];
+    int              cov_disp          [            4];
+    int              cov_pred          [            4] [ 2];
+    int              cov_cmp           [            8] [ 2];
+    int              cov_xbar          [            3];
+    int              hits;
+    int              misses;
+    int              applied;
+    int              ternary_hits[int];
+    int              lpm_hits          [            4];
+    int              lpm_misses        [            4];
+    int              sf_ops            [           16];
+    int              sf_nonzero;
+    int              sf_back_to_back;
+    int              sf_last_index;
 
     function new(stage_t s, bit lpm, bit ternary);
       stage = s;
@@ -115,6 +160,13 @@ package stage_tb_pkg;
       kinds[1] = ternary;
       kinds[2] = lpm;
       kinds[3] = lpm;
+      foreach (tcam[i]) tcam[i] = '0;
+      for (int i = 0; i < SF_ENTRIES; i++) begin
+        regs[i] = 0;
+        packets[i] = 0;
+        bytes[i] = 0;
+      end
+      sf_last_index = -1;
       for (int b = 0; b < 2; b++) begin
         for (int k = 0; k < 4; k++) begin
           tcfg[b][k] = '0;
@@ -170,6 +222,14 @@ package stage_tb_pkg;
       return key;
     endfunction
 
+    // Hash input of a table kind: the exact table hashes its 16 key bytes alone
+    function key_t hash_input(key_t key, int kind);
+      key_t masked;
+      masked = key;
+      if (kind == 0) masked[511-128:0] = '0;
+      return masked;
+    endfunction
+
     function hashes_t hashes(key_t key, int e);
       hashes_t h;
       for (int i = 0; i < 4; i++) h[i] = crc(key, hcfg[e][i]);
@@ -178,7 +238,7 @@ package stage_tb_pkg;
 
     // Operand of container c
     function longint unsigned operand(alu_instr_t ins, int c, slot_t s, action_data_t data,
-                                      hashes_t h);
+                                      hashes_t h, longint unsigned stateful);
       longint unsigned v;
       int cls;
       logic [255:0] flat;
@@ -187,7 +247,7 @@ package stage_tb_pkg;
       cls = container_class(c);
       flat = s.meta;
       case (ins.src)
-        OPD_IMM:  v = 64'(ins.imm) & width_mask(c);
+        OPD_IMM: v = 64'(ins.imm) & width_mask(c);
         OPD_DATA:
         for (int b = 0; b < width_bytes(c); b++) begin
           v = (v << 8) | 64'(data_byte(data, int'(ins.select[2:0]) + b));
@@ -202,9 +262,84 @@ package stage_tb_pkg;
           k = int'(ins.select[4:0]) + b;
           v = (v << 8) | ((k < 32) ? 64'(flat[255-8*k-:8]) : 64'd0);
         end
-        default:  v = 0;  // stateful results read zero
+        OPD_STATEFUL: v = stateful & width_mask(c);
+        default: v = 0;
       endcase
       return v;
+    endfunction
+
+    // Operand of the stateful operation
+    function longint unsigned stateful_operand(sf_instr_t ins, slot_t s, action_data_t data,
+                                               hashes_t h);
+      longint unsigned v;
+      logic [255:0] flat;
+      int k;
+      v = 0;
+      flat = s.meta;
+      case (ins.src)
+        OPD_IMM: v = 64'(ins.select);
+        OPD_DATA: v = data;
+        OPD_CONTAINER:
+        v = (int'(ins.select) < 112) ? get_container(s.phv.data, int'(ins.select)) : 0;
+        OPD_HASH: v = 64'(h[ins.select[1:0]]);
+        OPD_META:
+        for (int b = 0; b < 8; b++) begin
+          k = int'(ins.select[4:0]) + b;
+          v = (v << 8) | ((k < 32) ? 64'(flat[255-8*k-:8]) : 64'd0);
+        end
+        default: v = 0;
+      endcase
+      return v;
+    endfunction
+
+    // Run one stateful operation serially and return its result, the value after the update
+    function longint unsigned stateful_execute(sf_op_e op, int index, longint unsigned opd,
+                                               logic [15:0] length);
+      sf_ops[op]++;
+      case (op)
+        SF_REG_READ: return regs[index];
+        SF_REG_WRITE: regs[index] = opd;
+        SF_REG_ADD: regs[index] = regs[index] + opd;
+        SF_REG_MIN: if (opd < regs[index]) regs[index] = opd;
+        SF_REG_MAX: if (opd > regs[index]) regs[index] = opd;
+        SF_COUNT: begin
+          packets[index] = packets[index] + 1;
+          bytes[index]   = bytes[index] + 64'(length);
+          return packets[index];
+        end
+        default: return 0;
+      endcase
+      return regs[index];
+    endfunction
+
+    // Apply a token of this stage, serially with the packets around it
+    function slot_t run_token(slot_t s);
+      slot_t o;
+      int index;
+      o = s;
+      index = int'(s.token.addr[11:0]);
+      case (s.token.op)
+        TOK_TERNARY_WRITE:
+        if (kinds[1]) tcam[s.token.addr[8:0]] = s.token.data[TERNARY_ENTRY_W-1:0];
+        TOK_TERNARY_READ: if (kinds[1]) o.token.data = TOKEN_DATA_W'(tcam[s.token.addr[8:0]]);
+        TOK_LPM_WRITE:
+        if (kinds[2] && s.token.addr[23:20] == 4'(LPM_MEM_RECORD)) begin
+          records[index] = s.token.data[LPM_RECORD_W-1:0];
+        end
+        TOK_LPM_READ:
+        if (kinds[2] && s.token.addr[23:20] == 4'(LPM_MEM_RECORD)) begin
+          o.token.data = records.exists(index) ? TOKEN_DATA_W'(records[index]) : '0;
+        end
+        TOK_REG_WRITE: regs[index] = s.token.data[63:0];
+        TOK_REG_READ: o.token.data = TOKEN_DATA_W'(regs[index]);
+        TOK_COUNTER_WRITE: begin
+          packets[index] = s.token.data[127:64];
+          bytes[index]   = s.token.data[63:0];
+        end
+        TOK_COUNTER_READ: o.token.data = TOKEN_DATA_W'({packets[index], bytes[index]});
+        default: ;
+      endcase
+      return o;
     endfunction
 
     function logic [15:0] meta_operand(meta_op_t op, action_data_t data, bit wide);
@@ -226,9 +361,17 @@ package stage_tb_pkg;
       meta_op_t ops[NUM_META_OPS];
       longint unsigned value;
       bit result;
+      longint unsigned sf_result;
 
       o = s;
-      if (!applies(s)) return o;
+      if (s.kind == SLOT_TOKEN && s.token.stage == stage) begin
+        sf_last_index = -1;
+        return run_token(s);
+      end
+      if (!applies(s)) begin
+        sf_last_index = -1;
+        return o;
+      end
       applied++;
       e = int'(s.meta.flags.epoch);
       kind = int'(s.meta.next_table[3:0]);
@@ -238,7 +381,7 @@ package stage_tb_pkg;
         sel = int'(xbar[e][kind][i]);
         cov_xbar[(sel<256)?0 : (sel<288)?1 : 2]++;
       end
-      h   = hashes(key, e);
+      h   = hashes(hash_input(key, kind), e);
 
       // Look up
       hit = 0;
@@ -250,12 +393,61 @@ package stage_tb_pkg;
             data = entries[i].action_data;
           end
         end
+      end else if (kind == 1) begin
+        int first;
+        first = -1;
+        for (int i = TERNARY_DEPTH - 1; i >= 0; i--) begin
+          if (tcam[i].valid && tcam[i].epoch_mask[e] &&
+              ((key[511-:160] & tcam[i].care) == tcam[i].value)) begin
+            first = i;
+          end
+        end
+        ternary_hits[first]++;
+        if (first >= 0) begin
+          hit  = 1;
+          id   = tcam[first].action_id;
+          data = tcam[first].action_data;
+        end
+      end else begin
+        int best;
+        if (kind == 2) best = longest_match(routes4, {key[511-:32], 32'h0}, 32);
+        else best = longest_match(routes6, key[511-:64], 64);
+        if (best >= 0) begin
+          route_t r;
+          r = (kind == 2) ? routes4[best] : routes6[best];
+          hit = 1;
+          id = r.action_id;
+          data = r.action_data;
+          lpm_hits[kind]++;
+        end else begin
+          lpm_misses[kind]++;
+        end
       end
       if (hit) hits++;
       else begin
         misses++;
         id   = tcfg[e][kind].default_action;
         data = tcfg[e][kind].default_data;
+      end
+
+      // Run the stateful operation
+      mi = meta_instr[e][id];
+      sf_result = 0;
+      if (tcfg[e][kind].sf_index_src inside {SF_INDEX_DATA, SF_INDEX_HASH}) begin
+        int index;
+        longint unsigned opd;
+        if (tcfg[e][kind].sf_index_src == SF_INDEX_DATA) begin
+          index = int'((data >> tcfg[e][kind].sf_data_lsb) & 64'hFFF);
+        end else begin
+          index = int'(h[tcfg[e][kind].sf_hash] & 32'hFFF);
+        end
+        opd = stateful_operand(mi.stateful, s, data, h);
+        sf_result = stateful_execute(mi.stateful.op, index, opd, s.meta.pkt_len);
+        if (sf_result != 0) sf_nonzero++;
+        if (index == sf_last_index && mi.stateful.op != SF_NOP) sf_back_to_back++;
+        sf_last_index = (mi.stateful.op != SF_NOP) ? index : -1;
+      end else begin
+        sf_last_index = -1;
       end
 
       // Run every ALU on the entering PHV
@@ -266,7 +458,7 @@ package stage_tb_pkg;
         longint unsigned m;
         ins = alu[e][id][c];
         old = get_container(s.phv.data, c);
-        opd = operand(ins, c, s, data, h);
+        opd = operand(ins, c, s, data, h, sf_result);
         m   = width_mask(c);
         cov_alu[container_class(c)][ins.op][ins.src]++;
         case (ins.op)
@@ -288,7 +480,6 @@ package stage_tb_pkg;
       end
 
       // Metadata operations
-      mi = meta_instr[e][id];
       ops[0] = mi.egress_port;
       ops[1] = mi.egress_queue;
       ops[2] = mi.mirror_session;

@@ -47,11 +47,10 @@ module tb_stateful;
   logic   [TOKEN_DATA_W-1:0] read_data;
   logic                      init_done;
 
-  dtx_stateful #(
-      .STAGE(STAGE)
-  ) u_dut (
+  dtx_stateful u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
+      .stage_i      (STAGE),
       .req_valid_i  (req_valid),
       .req_index_i  (req_index),
       .op_i         (op),

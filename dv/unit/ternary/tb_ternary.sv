@@ -42,11 +42,10 @@ module tb_ternary;
   logic         [TOKEN_DATA_W-1:0] read_data;
   logic                            init_done;
 
-  dtx_ternary #(
-      .STAGE(STAGE)
-  ) dut (
+  dtx_ternary dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .stage_i       (STAGE),
       .lookup_valid_i(lookup_valid),
       .lookup_key_i  (lookup_key),
       .lookup_epoch_i(lookup_epoch),

@@ -2,11 +2,10 @@
 
 module dtx_exact_match
   import dtx_pkg::*;
-#(
-    parameter stage_t STAGE = '0
-) (
+(
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
+    input  stage_t                                      stage_i,
     input  logic                                        lookup_valid_i,
     input  logic         [ EXACT_KEY_W-1:0]             lookup_key_i,
     input  epoch_t                                      lookup_epoch_i,
@@ -165,7 +164,7 @@ module dtx_exact_match
         end
         command_done_o <= 1'b1;
         response_o.valid <= 1'b1;
-        response_o.stage <= STAGE;
+        response_o.stage <= stage_i;
         response_o.tag <= command_q[1].tag;
         response_o.status <= status;
         response_o.data <= '0;

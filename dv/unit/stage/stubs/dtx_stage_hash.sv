@@ -2,11 +2,10 @@
 
 module dtx_stage_hash
   import dtx_pkg::*;
-#(
-    parameter stage_t STAGE = '0
-) (
+(
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
+    input  stage_t                                  stage_i,
     input  cfg_write_t                              cfg_write_i,
     input  logic                                    pipe_valid_i,
     input  key_t                                    pipe_key_i,
@@ -53,7 +52,7 @@ module dtx_stage_hash
     if (!rst_ni) begin
       for (int b = 0; b < 2; b++) for (int h = 0; h < NUM_HASHES; h++) cfg_q[b][h] <= '0;
     end else if (cfg_write_i.valid && cfg_write_i.target == CFG_HASH &&
-                 cfg_write_i.stage == STAGE && cfg_write_i.index < NUM_HASHES) begin
+                 cfg_write_i.stage == stage_i && cfg_write_i.index < NUM_HASHES) begin
       cfg_q[cfg_write_i.bank][cfg_write_i.index[1:0]] <= cfg_write_i.data[$bits(hash_cfg_t)-1:0];
     end
   end
