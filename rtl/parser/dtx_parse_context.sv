@@ -5,11 +5,10 @@
 module dtx_parse_context
   import dtx_pkg::*;
   import dtx_parser_pkg::*;
-#(
-    parameter int unsigned CONTEXT_ID = 0
-) (
+(
     input  logic                              clk_i,
     input  logic                              rst_ni,
+    input  context_t                          context_id_i,
     input  parse_start_t    [            1:0] parse_start_i,
     input  context_take_t   [NUM_SOURCES-1:0] take_i,
     input  hdr_beat_t       [NUM_SOURCES-1:0] beat_i,
@@ -35,31 +34,40 @@ module dtx_parse_context
 );
 
   localparam int unsigned BEAT_INDEX_W = $clog2(HDR_REGION_BEATS);
-  localparam local_context_t LOCAL_ID = local_context_t'(CONTEXT_ID % CONTEXTS_PER_ENGINE);
 
   context_status_e status_d, status_q;
-  src_e        src_q;
-  seq_t        seq_q;
-  epoch_t      epoch_q;
-  resume_t     resume_q;
-  hdr_offset_t need_q;
-  hdr_offset_t received_q;
-  logic        ended_q;
-  outcome_t    outcome_q;
-  region_t     region_q;
-  phv_data_t   phv_data_q;
-  phv_valid_t  phv_valid_q;
+  src_e           src_q;
+  seq_t           seq_q;
+  epoch_t         epoch_q;
+  resume_t        resume_q;
+  hdr_offset_t    need_q;
+  hdr_offset_t    received_q;
+  logic           ended_q;
+  outcome_t       outcome_q;
+  region_t        region_q;
+  phv_data_t      phv_data_q;
+  phv_valid_t     phv_valid_q;
 
-  logic        take;
-  src_e        take_src;
-  seq_t        take_seq;
-  epoch_t      take_epoch;
-  logic        owned;
-  src_e        owner_src;
-  seq_t        owner_seq;
-  hdr_beat_t   beat;
-  logic        beat_accept;
-  logic        local_write;
+  logic           take;
+  src_e           take_src;
+  seq_t           take_seq;
+  epoch_t         take_epoch;
+  logic           owned;
+  src_e           owner_src;
+  seq_t           owner_seq;
+  hdr_beat_t      beat;
+  logic           beat_accept;
+  logic           local_write;
+  local_context_t local_id;
+  logic           local_complete;
+
+  // Number the context within its engine from the low bits of its own number
+  if (CONTEXTS_PER_ENGINE != (1 << LOCAL_CONTEXT_W)) begin : g_local_id_check
+    $error("CONTEXTS_PER_ENGINE must be a power of two");
+  end
+
+  assign local_id = context_id_i[LOCAL_CONTEXT_W-1:0];
+  assign local_complete = complete_i.valid && (complete_i.context_id == local_id);
 
   // Find a take aimed at this context
   always_comb begin
@@ -68,7 +76,7 @@ module dtx_parse_context
     take_seq   = '0;
     take_epoch = 1'b0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      if (take_i[s].valid && (take_i[s].context_id == context_t'(CONTEXT_ID))) begin
+      if (take_i[s].valid && (take_i[s].context_id == context_id_i)) begin
         take       = 1'b1;
         take_src   = src_e'(s);
         take_seq   = take_i[s].seq;
@@ -82,7 +90,7 @@ module dtx_parse_context
   assign owner_src = take ? take_src : src_q;
   assign owner_seq = take ? take_seq : seq_q;
   assign beat = beat_i[owner_src];
-  assign beat_accept = owned && beat.valid && (beat.context_id == context_t'(CONTEXT_ID)) &&
+  assign beat_accept = owned && beat.valid && (beat.context_id == context_id_i) &&
       (beat.src == owner_src) && (beat.seq == owner_seq);
 
   // Store header beats, and clear the region at take so that bytes not yet received read zero
@@ -132,7 +140,7 @@ module dtx_parse_context
           status_d = CTX_DRAIN;
         end
       end
-      CTX_DRAIN: if (complete_i.valid && (complete_i.context_id == LOCAL_ID)) status_d = CTX_DONE;
+      CTX_DRAIN: if (local_complete) status_d = CTX_DONE;
       CTX_DONE:  if (release_i) status_d = CTX_FREE;
       default:   status_d = CTX_FREE;
     endcase
@@ -156,14 +164,14 @@ module dtx_parse_context
         resume_q <= wait_resume_i;
         need_q   <= wait_need_i;
       end
-      if (complete_i.valid && (complete_i.context_id == LOCAL_ID)) begin
+      if (local_complete) begin
         outcome_q <= complete_i.outcome;
       end
     end
   end
 
   // Build the header vector, cleared when the context is taken
-  assign local_write = phv_write_i.valid && (phv_write_i.context_id == LOCAL_ID);
+  assign local_write = phv_write_i.valid && (phv_write_i.context_id == local_id);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -211,17 +219,17 @@ module dtx_parse_context
   assign phv_o      = '{data: phv_data_q, valid: phv_valid_q};
 
   // Check the life cycle and beat order
+  `DTX_ASSERT(context_id_constant_a, $stable(context_id_i))
   `DTX_ASSERT(context_take_free_a, take |-> (status_q == CTX_FREE))
   `DTX_ASSERT(
       context_take_once_a, $countones
-      ({take_i[2].valid && (take_i[2].context_id == context_t'(CONTEXT_ID)), take_i[1].valid && (take_i[1].context_id == context_t'(CONTEXT_ID)), take_i[0].valid && (take_i[0].context_id == context_t'(CONTEXT_ID))}
+      ({take_i[2].valid && (take_i[2].context_id == context_id_i), take_i[1].valid && (take_i[1].context_id == context_id_i), take_i[0].valid && (take_i[0].context_id == context_id_i)}
           ) <= 1)
   `DTX_ASSERT(context_insert_ready_a, insert_i |-> eligible_o)
   `DTX_ASSERT(context_loop_events_a, (wait_i || finish_i) |-> (status_q == CTX_LOOP))
   `DTX_ASSERT(context_wait_finish_a, !(wait_i && finish_i))
   `DTX_ASSERT(context_write_owned_a, local_write |-> (status_q inside {CTX_LOOP, CTX_DRAIN}))
-  `DTX_ASSERT(context_complete_drain_a,
-              (complete_i.valid && (complete_i.context_id == LOCAL_ID)) |-> (status_q == CTX_DRAIN))
+  `DTX_ASSERT(context_complete_drain_a, local_complete |-> (status_q == CTX_DRAIN))
   `DTX_ASSERT(context_release_done_a, release_i |-> (status_q == CTX_DONE))
   `DTX_ASSERT(
       context_beat_order_a,

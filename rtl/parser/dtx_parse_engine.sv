@@ -5,11 +5,10 @@
 module dtx_parse_engine
   import dtx_pkg::*;
   import dtx_parser_pkg::*;
-#(
-    parameter int unsigned ENGINE = 0
-) (
+(
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
+    input  engine_id_t                              engine_id_i,
     input  cfg_write_t                              cfg_write_i,
     input  parse_start_t  [                    1:0] parse_start_i,
     input  context_take_t [        NUM_SOURCES-1:0] take_i,
@@ -77,11 +76,10 @@ module dtx_parse_engine
 
   // Contexts
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_context
-    dtx_parse_context #(
-        .CONTEXT_ID(ENGINE * CONTEXTS + c)
-    ) u_context (
+    dtx_parse_context u_context (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
+        .context_id_i (context_t'(engine_id_i) * context_t'(CONTEXTS) + context_t'(c)),
         .parse_start_i(parse_start_i),
         .take_i       (take_i),
         .beat_i       (beat_i),
@@ -307,6 +305,7 @@ module dtx_parse_engine
   assign unused_match_pad = ^action.match_pad;
 
   // Check the loop
+  `DTX_ASSERT(engine_id_constant_a, $stable(engine_id_i))
   `DTX_ASSERT(engine_slots_distinct_a,
               (slot_s_q.valid && slot_r_q.valid) |-> (slot_s_q.context_id != slot_r_q.context_id))
   `DTX_ASSERT(engine_slot_in_loop_a, slot_s_q.valid |-> (status[slot_s_q.context_id] == CTX_LOOP))

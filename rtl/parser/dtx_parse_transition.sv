@@ -45,6 +45,11 @@ module dtx_parse_transition
   logic                           bad_length;
   logic                           last_transition;
   count_t                         transitions;
+  step_e                          step;
+  outcome_t                       outcome;
+  logic                           frame_sized;
+  logic                           runt;
+  logic                           size_wait;
 
   // Read the length field, two window bytes with zero past the window
   always_comb begin
@@ -106,42 +111,67 @@ module dtx_parse_transition
 
   // Apply the checks in order, the first failing one wins
   always_comb begin
-    step_o                = STEP_FINISH;
-    outcome_o.fail        = 1'b1;
-    outcome_o.reason      = RSN_NONE;
-    outcome_o.parse_end   = '0;
-    outcome_o.transitions = transitions;
+    step                = STEP_FINISH;
+    outcome.fail        = 1'b1;
+    outcome.reason      = RSN_NONE;
+    outcome.parse_end   = '0;
+    outcome.transitions = transitions;
     if (fixed_beyond) begin
-      outcome_o.reason = RSN_HDR_BEYOND_256;
+      outcome.reason = RSN_HDR_BEYOND_256;
     end else if (fixed_missing && !ended_i) begin
-      step_o = STEP_WAIT;
+      step = STEP_WAIT;
     end else if (beyond) begin
-      outcome_o.reason = RSN_HDR_BEYOND_256;
+      outcome.reason = RSN_HDR_BEYOND_256;
     end else if (missing && ended_i) begin
-      outcome_o.reason = RSN_TRUNCATED;
+      outcome.reason = RSN_TRUNCATED;
     end else if (missing) begin
-      step_o = STEP_WAIT;
+      step = STEP_WAIT;
     end else if (hit_i && bad_length) begin
-      outcome_o.reason = RSN_BAD_LENGTH;
+      outcome.reason = RSN_BAD_LENGTH;
     end else if (!hit_i) begin
-      outcome_o.reason = RSN_NO_MATCH;
+      outcome.reason = RSN_NO_MATCH;
     end else if ((end_code_i == PARSE_CONTINUE) && last_transition) begin
-      outcome_o.reason = RSN_TOO_DEEP;
+      outcome.reason = RSN_TOO_DEEP;
     end else if (end_code_i == PARSE_CONTINUE) begin
-      step_o         = STEP_CONTINUE;
-      outcome_o.fail = 1'b0;
+      step         = STEP_CONTINUE;
+      outcome.fail = 1'b0;
     end else if (end_code_i == PARSE_ACCEPT) begin
-      outcome_o.fail      = 1'b0;
-      outcome_o.parse_end = base_i + length;
+      outcome.fail      = 1'b0;
+      outcome.parse_end = base_i + length;
     end else begin
-      outcome_o.reason = reject_reason_i;
+      outcome.reason = reject_reason_i;
+    end
+  end
+
+  // Fail a runt when its parse ends, so the transition count stays the program's own. A parse
+  // that ends before the frame is known to be 14 bytes or more waits for that, else a program
+  // that reads no byte could finish a runt before its only beat arrives.
+  assign frame_sized = ended_i || (received_i >= hdr_offset_t'(RUNT_BYTES));
+  assign runt        = ended_i && (received_i < hdr_offset_t'(RUNT_BYTES));
+  assign size_wait   = (step == STEP_FINISH) && !frame_sized;
+
+  always_comb begin
+    step_o    = size_wait ? STEP_WAIT : step;
+    outcome_o = outcome;
+    if ((step == STEP_FINISH) && runt) begin
+      outcome_o.fail      = 1'b1;
+      outcome_o.reason    = RSN_RUNT;
+      outcome_o.parse_end = '0;
     end
   end
 
   assign length_o = length;
   assign next_base_o = base_i + length;
-  // Wait for the fields first, because a length read from missing bytes is not yet valid
-  assign need_o = fixed_missing ? fixed_abs[HDR_OFFSET_W-1:0] + 1'b1 :
-      last_abs[HDR_OFFSET_W-1:0] + 1'b1;
+  // Wait for the fields before the header end, because a length read from missing bytes is not
+  // yet valid
+  always_comb begin
+    if (size_wait) begin
+      need_o = hdr_offset_t'(RUNT_BYTES);
+    end else if (fixed_missing) begin
+      need_o = fixed_abs[HDR_OFFSET_W-1:0] + 1'b1;
+    end else begin
+      need_o = last_abs[HDR_OFFSET_W-1:0] + 1'b1;
+    end
+  end
 
 endmodule

@@ -59,11 +59,10 @@ module dtx_parser
 
   // Engines
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
-    dtx_parse_engine #(
-        .ENGINE(e)
-    ) u_engine (
+    dtx_parse_engine u_engine (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
+        .engine_id_i    (dtx_parser_pkg::engine_id_t'(e)),
         .cfg_write_i    (cfg_write_i),
         .parse_start_i  (parse_start_i),
         .take_i         (context_take_i),

@@ -4,6 +4,7 @@ package dtx_parser_pkg;
 
   import dtx_pkg::*;
 
+  localparam int unsigned ENGINE_ID_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
   localparam int unsigned LOCAL_CONTEXT_W = $clog2(CONTEXTS_PER_ENGINE);
   localparam int unsigned COUNT_W = $clog2(MAX_TRANSITIONS + 1);
   localparam int unsigned REL_OFFSET_W = HDR_OFFSET_W + 1;
@@ -12,6 +13,7 @@ package dtx_parser_pkg;
   localparam int unsigned SPAN_BYTES = EXTRACT_SPAN_BYTES + 3;
   localparam int unsigned OP_BYTES = 4;
 
+  typedef logic [ENGINE_ID_W-1:0] engine_id_t;
   typedef logic [LOCAL_CONTEXT_W-1:0] local_context_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [HDR_REGION_BYTES-1:0][7:0] region_t;

@@ -22,6 +22,7 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -j "$(nproc)" --x-assign unique --x-initial unique \
     -Mdir "${BUILD_DIR}/obj" -o tb_parser --top-module tb_parser \
     +incdir+"${here}" "${defines[@]}" \
+    "${DTX_ROOT}/rtl/lint/sim.vlt" \
     -f "${DTX_ROOT}/rtl/common.f" -f "${DTX_ROOT}/rtl/parser/parser.f" \
     "${sources[@]}" "${here}/tb_parser_pkg.sv" "${here}/tb_parser.sv" \
     > "${BUILD_DIR}/build.log" 2>&1; then
@@ -31,7 +32,7 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   exit 1
 fi
 
-tests=(eth_ipv4_udp frame64 end_at_packet_end truncated ternary_miss ipv4_ihl_low
+tests=(eth_ipv4_udp frame64 end_at_packet_end truncated runt ternary_miss ipv4_ihl_low
        ipv4_options tcp_options mpls_stack tunnel depth hdr_256 hdr_cross_256 late_beat
        reset)
 runs=()

@@ -232,6 +232,19 @@ module tb_parser;
     end
   end
 
+  // Fail a frame under 14 bytes as a runt, the parse model follows only the program
+  function automatic parse_result_t runt_rule(int length, parse_result_t r);
+    parse_result_t result;
+    result = r;
+    if (length < int'(RUNT_BYTES)) begin
+      result.fail      = 1'b1;
+      result.reason    = RSN_RUNT;
+      result.parse_end = '0;
+      result.phv       = '0;
+    end
+    return result;
+  endfunction
+
   // Take a context and register the expectation, in the cycle after a negedge with ready
   task automatic take_context(int s, packet p, output int ctx, output seq_t seq);
     ctx = -1;
@@ -243,7 +256,7 @@ module tb_parser;
     next_seq[s]++;
 `ifdef DTX_HAVE_MODEL
     if (p.use_model) begin
-      p.model_result = model.parse(p.epoch, p.data);
+      p.model_result = runt_rule(p.data.size(), model.parse(p.epoch, p.data));
     end
 `endif
     pending[s][seq] = p;

@@ -273,6 +273,17 @@ package tb_parser_pkg;
     return p;
   endfunction
 
+  // One transition that reads no byte and accepts with an empty header
+  function automatic parse_program blind_program();
+    parse_program  p;
+    parse_action_t a;
+    p = new("blind");
+    p.start.state = ST_TLV;
+    a = make_action(PARSE_ACCEPT, 8'd0, 0, -1);
+    p.add(ST_TLV, 16'h0000, 16'h0000, a);
+    return p;
+  endfunction
+
   // Packet builders
   function automatic void put(ref bytes_t q, input logic [31:0] value, input int width);
     for (int i = width - 1; i >= 0; i--) begin

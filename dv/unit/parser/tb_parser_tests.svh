@@ -125,7 +125,67 @@ task automatic test_truncated();
   q = q[0:29];
   queue_packet(1, failing("ipv4_cut30", q, RSN_TRUNCATED, 2));
   q = q[0:11];
-  queue_packet(2, failing("eth_cut12", q, RSN_TRUNCATED, 1));
+  queue_packet(2, failing("eth_cut12", q, RSN_RUNT, 1));
+  q.delete();
+  add_tlv(q, 8'h02, 30);
+  q = q[0:19];
+  queue_packet(0, failing("tlv_cut20", q, RSN_TRUNCATED, 1, 1'b1));
+  run_all();
+endtask
+
+// Frames under 14 bytes fail as runts whatever the program decides
+task automatic test_runt();
+  bytes_t q;
+  packet  p;
+  int     lengths[$];
+
+  // Cut an Ethernet header to 1 and 13 bytes, and keep 14 bytes
+  add_eth(q, 16'h0800);
+  q = q[0:0];
+  queue_packet(0, failing("runt1", q, RSN_RUNT, 1));
+  q.delete();
+  add_eth(q, 16'h0800);
+  q = q[0:12];
+  queue_packet(1, failing("runt13", q, RSN_RUNT, 1));
+  q.delete();
+  add_eth(q, 16'h0800);
+  queue_packet(2, failing("ipv4_after_eth14", q, RSN_TRUNCATED, 2));
+  q.delete();
+  add_eth(q, 16'h0806);
+  queue_packet(0, failing("arp14", q, RSN_ARP, 1));
+
+  // Accept, continue or reject in the type-length program
+  lengths = '{};
+  queue_packet(1, tlv_frame("tlv_accept14", lengths, 14, 14));
+  q.delete();
+  add_tlv(q, 8'h02, 10);
+  pad_to(q, 12);
+  queue_packet(2, failing("runt_accept", q, RSN_RUNT, 1, 1'b1));
+  q.delete();
+  add_tlv(q, 8'h01, 4);
+  add_tlv(q, 8'h01, 3);
+  add_tlv(q, 8'h02, 5);
+  pad_to(q, 13);
+  queue_packet(0, failing("runt_chain_accept", q, RSN_RUNT, 3, 1'b1));
+  q.delete();
+  add_tlv(q, 8'h03, 2);
+  pad_to(q, 5);
+  queue_packet(1, failing("runt_reject", q, RSN_RUNT, 1, 1'b1));
+  run_all();
+
+  // Hold the only beat back while a program that reads no byte accepts
+  load_program(1, blind_program());
+  q.delete();
+  put_random(q, 5);
+  p = failing("runt_blind", q, RSN_RUNT, 1, 1'b1);
+  p.beat_gap[0] = 6;
+  queue_packet(2, p);
+  q.delete();
+  put_random(q, 64);
+  p = failing("blind64", q, RSN_NONE, 1, 1'b1);
+  p.expect_result.accepted(0, 1);
+  p.beat_gap[0] = 6;
+  queue_packet(0, p);
   run_all();
 endtask
 
@@ -694,6 +754,7 @@ task automatic run_test(string name, output bit ok);
     "frame64": test_frame64();
     "end_at_packet_end": test_end_at_packet_end();
     "truncated": test_truncated();
+    "runt": test_runt();
     "ternary_miss": test_ternary_miss();
     "ipv4_ihl_low": test_ipv4_ihl_low();
     "ipv4_options": test_ipv4_options();
