@@ -737,26 +737,33 @@ refused.
      - OK, data bits 198:0 hold the entry, other bits zero.
    * - 5, 6
      - TERNARY_WRITE, TERNARY_READ
-     - Not yet fixed.
-     - Read returns OK with data.
+     - Address bits 8:0 are the entry index. Data bits 391:0 hold the
+       ``ternary_entry_t``.
+     - OK, data bits 391:0 hold the entry.
    * - 7, 8
      - LPM_WRITE, LPM_READ
-     - Not yet fixed.
-     - Read returns OK with data.
+     - Address bits 23:20 select the memory and bits 12:0 are the index
+       (LPM memories below).
+     - OK, data holds the row or entry.
    * - 9, 10
      - REG_WRITE, REG_READ
-     - Not yet fixed.
-     - Read returns OK with data.
+     - Address bits 11:0 are the register index. Data bits 63:0 are the
+       value.
+     - OK, data bits 63:0 hold the value.
    * - 11, 12
      - COUNTER_WRITE, COUNTER_READ
-     - Not yet fixed.
-     - Read returns OK with data.
+     - Address bits 11:0 are the counter index. Data bits 127:64 are the
+       packet count and bits 63:0 the byte count.
+     - OK, data bits 127:0 as written.
    * - 13, 14
      - METER_WRITE, METER_READ
-     - Not yet fixed.
-     - Read returns OK with data.
+     - Address bits 9:0 are the meter index. Data bits 207:0 hold the
+       ``meter_entry_t``.
+     - OK, data bits 207:0 hold the entry.
 
-Write tokens return no response.
+Write tokens return no response. Address and data bits above those named
+are ignored, and the data bits of a read response above those named are
+zero.
 
 .. list-table:: exact_entry_t (199 bits)
    :header-rows: 1
@@ -782,6 +789,153 @@ Write tokens return no response.
      - words 3 to 0
      - ``key``
      - Key, key byte 0 in bits 127:120.
+
+.. list-table:: ternary_entry_t (392 bits)
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Bits
+     - Staging word bits
+     - Field
+     - Meaning
+   * - 391
+     - word 12, 7
+     - ``valid``
+     - Entry takes part in lookups.
+   * - 390:389
+     - word 12, 6:5
+     - ``epoch_mask``
+     - Bit e set means live in epoch e.
+   * - 388:384
+     - word 12, 4:0
+     - ``action_id``
+     - Action id.
+   * - 383:320
+     - words 11 and 10
+     - ``action_data``
+     - Action data, byte 0 in bits 383:376.
+   * - 319:160
+     - words 9 to 5
+     - ``value``
+     - Value, key byte 0 in bits 319:312.
+   * - 159:0
+     - words 4 to 0
+     - ``care``
+     - A set bit is compared, key byte 0 in bits 159:152.
+
+.. list-table:: LPM memories
+   :header-rows: 1
+   :widths: 10 18 36 36
+
+   * - Select
+     - Memory
+     - Index
+     - Data
+   * - 0
+     - Segment row
+     - Row 0 to 8,191, which is address bits 31:19.
+     - Bits 127:0. The entry of address bits 18:16 = j is in bits
+       16j+15 to 16j.
+   * - 1
+     - Pool row
+     - Row 0 to 8,191, which is pool index bits 17:5.
+     - Bits 383:0. The next hop of pool index bits 4:0 = j is in bits
+       12j+11 to 12j.
+   * - 2
+     - Record
+     - Next hop 0 to 4,095 in bits 11:0.
+     - Bits 68:0, ``lpm_record_t``.
+   * - 8
+     - Trie level 0
+     - Key byte 0 in bits 7:0.
+     - Bits 16:0, ``trie_entry_t``.
+   * - 9 to 15
+     - Trie levels 1 to 7
+     - Node x 256 + key byte, 0 to 8,191.
+     - Bits 16:0, ``trie_entry_t``.
+
+Selects 3 to 7 are reserved. A write to them has no effect, and the data of
+a read is not defined. A segment or pool write replaces the whole row.
+
+.. list-table:: segment_entry_t (16 bits)
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15
+     - ``is_pointer``
+     - Pointer flag.
+   * - 14:11
+     - ``offset_length_m1``
+     - Flag set. Offset length k, stored as k - 1.
+   * - 10:0
+     - ``block``
+     - Flag set. Pool block of 128 entries.
+   * - 14:12
+     - ``reserved``
+     - Flag clear. Ignored.
+   * - 11:0
+     - ``next_hop``
+     - Flag clear. Next hop, 0 for no route.
+
+.. list-table:: lpm_record_t (69 bits)
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 68:64
+     - ``action_id``
+     - Action id.
+   * - 63:0
+     - ``action_data``
+     - Action data, byte 0 in bits 63:56.
+
+.. list-table:: trie_entry_t (17 bits)
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 16:12
+     - ``child``
+     - Child node in the next level, 0 for none.
+   * - 11:0
+     - ``next_hop``
+     - Best next hop so far, 0 for no route.
+
+.. list-table:: meter_entry_t (208 bits)
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 207:176
+     - ``last``
+     - Timestamp of the last execution.
+   * - 175:136
+     - ``tp``
+     - Peak bucket level, bytes in 24.16 fixed point.
+   * - 135:96
+     - ``tc``
+     - Committed bucket level, bytes in 24.16 fixed point.
+   * - 95:72
+     - ``pbs``
+     - Peak burst in bytes.
+   * - 71:48
+     - ``cbs``
+     - Committed burst in bytes.
+   * - 47:24
+     - ``pir``
+     - Peak rate, bytes per cycle in 8.16 fixed point.
+   * - 23:0
+     - ``cir``
+     - Committed rate, bytes per cycle in 8.16 fixed point.
 
 Requests that meet
 ------------------
@@ -832,8 +986,12 @@ Requests that meet
        an exact entry of that stage is live in the written bank or the
        stage's insertion engine has work.
      - SLVERR, and nothing is written.
-   * - An LPM pointer or segment write during an in-flight lookup.
-     - The lookup uses the old or the new structure, never a mix.
+   * - An LPM segment row or trie entry write during an in-flight lookup.
+     - The lookup gives the complete old or the complete new result for its
+       address, never a mix. A route that spans several segment rows
+       switches each address at the write of its own row.
+   * - Two tokens on one ternary entry, LPM row or stateful index.
+     - Applied in queue order. A read returns every earlier write.
    * - Starts of packet on both channels and the CPU port in one cycle.
      - Each source is admitted on its own conditions. The order between
        sources is free.

@@ -180,27 +180,29 @@ the first output beat of the same packet.
      - 4
    * - Pipe entry contention (round robin and reserved slot)
      - up to 3
-   * - Stages, 11 each and 15 for the LPM stage (ingress)
-     - 92
+   * - Stages, 11 each and 16 for the LPM stage (ingress)
+     - 93
    * - Deparser
      - 7
    * - Output rejoin to first beat
      - 5
    * - Total, 16 transitions
-     - 151
+     - 152
 
 A stage of 11 cycles is spent as one cycle for the crossbar, two for the
 hash, three for the table read and compare, one for result select, one for
 the instruction and stateful reads, one for the stateful compute, one for
-the ALUs and one for the output. The LPM stage adds four cycles for the
-trie. The egress build has four stages and a wide margin. The first output
+the ALUs and one for the output. The LPM stage spends eight cycles from its
+first table read to its result instead of three, so it takes 16 cycles. The
+egress build has four stages and a wide margin. The first output
 beat leaves as soon as the first 64 header bytes are compacted.
 
 A packet enters the pipe only after its last beat has arrived (see Slots and
 ordering). At 100 Gb/s the last beat of a 1,518-byte frame arrives about 38
-cycles after its first, before a 16-transition parse ends, so the budget
-holds for frames of up to 1,518 bytes. A longer frame adds the time its
-tail takes to arrive beyond that point.
+cycles after its first, before a 16-transition parse ends, so the
+160-cycle target holds for frames of up to 1,518 bytes. A longer frame adds
+the time its tail takes to arrive beyond that point, and a frame longer than
+about 1,900 bytes exceeds 160 cycles.
 
 Slots and ordering
 ------------------
@@ -273,8 +275,9 @@ frame longer than its limit is ended at the limit, and the rest of the input
 frame is accepted and discarded. The packet is marked oversize and errored,
 is processed normally, and leaves with the error flag on its last beat in
 both builds. An error flag on the last input beat marks the packet errored
-in the same way. A frame shorter than 14 bytes is a runt and fails its parse
-with reason RUNT, whatever the parser found.
+in the same way. A frame shorter than 14 bytes is a runt. It fails its parse
+with reason RUNT whatever the program does, and its transition count is the
+one that the program made.
 
 Parser
 ------
@@ -515,10 +518,10 @@ Stage pipeline
    * - 1 to 2
      - Hash
    * - 3 to 5
-     - Table read and compare. The exact ways, stash, ternary and LPM
-       memories are read or written at position 3 only.
+     - Table read and compare. The exact ways and stash are read or written
+       at position 3 only.
    * - 6
-     - Result select
+     - Result select. The ternary result arrives here.
    * - 7
      - Instruction read and stateful read
    * - 8
@@ -528,7 +531,8 @@ Stage pipeline
    * - 10
      - Next-table predicate and output register
 
-The LPM stage adds four positions for the trie. All units of a stage are
+In the LPM stage the LPM result arrives at position 11, and the work of
+positions 6 to 10 moves to positions 11 to 15. All units of a stage are
 padded to the stage's latency.
 
 Table selection
@@ -737,36 +741,70 @@ across a commit, and a new meaning takes a new action id.
 Ternary match
 ~~~~~~~~~~~~~
 
-Ingress stages 2 and 3 each have 512 ternary entries of 160 bits. Each entry
-has a value, a mask, a valid bit and an epoch mask, and its action id and
-data sit in a 512-entry RAM. The key is key bytes 0 to 19. An entry hits
-when it is valid, its epoch mask bit of the packet's epoch is set, and
-``(key & mask) == value``. The lowest-index hit wins, and a miss gives the
-table's default. A token writes a whole entry in one slot.
+Ingress stages 2 and 3 each have a ternary table of 512 entries. An entry
+(``ternary_entry_t``) holds a 160-bit value, a 160-bit care mask, a valid
+bit, a two-bit epoch mask, an action id and 64 bits of action data. The key
+is key bytes 0 to 19, key byte 0 being the most significant. An entry hits
+when it is valid, bit e of its epoch mask is set for the packet's epoch e,
+and ``(key & care) == (value & care)``. A care bit of 1 compares, and value
+bits whose care bit is 0 are ignored. The lowest-index hit wins, and a miss
+gives the table's default. The result arrives at position 6.
+
+A ``TERNARY_WRITE`` token writes a whole entry, action included, in one
+slot, and a ``TERNARY_READ`` token returns the entry as stored. After init
+every entry is zero and therefore invalid.
 
 LPM
 ~~~
 
-Ingress stage 1 holds the LPM unit. IPv4 uses the segment-table scheme of "A
-Fast IP Routing Lookup Scheme for Gigabit Switching Routers" (Section III).
-The 65,536-entry segment table is indexed by the top 16 address bits and is
-organised as 8,192 rows of eight entries. Each 16-bit entry holds either a
-next-hop index or a pointer plus its own offset length k (1 to 16). The
-next-hop array of such a segment has 2^k entries in a shared pool, and a
-third read fetches the next-hop record (action id and action data). A lookup
-takes at most three SRAM reads.
+Ingress stage 1 holds the LPM unit. Table kind 2 looks up an IPv4 address
+in key bytes 0 to 3, and table kind 3 looks up the top 64 bits of an IPv6
+address in key bytes 0 to 7. Both give a 12-bit next hop, which indexes
+4,096 next-hop records of an action id and 64 bits of action data. Next hop
+0 means no route, so the lookup misses and gives the table's default, and
+record 0 is never used by a lookup. The result arrives at position 11.
 
-IPv6 prefixes up to /64 use a multibit trie with 8-bit strides and eight
-levels, each in its own RAM. A level's next address is the child node index
-followed by the next address byte, so each level takes one cycle. Each trie
-entry holds a child index and the best next hop so far (leaf pushing). A
-lookup that finds no next hop gives the table's default.
+IPv4 uses the segment-table scheme of "A Fast IP Routing Lookup Scheme for
+Gigabit Switching Routers" (Section III). The segment table has 65,536
+16-bit entries indexed by address bits 31:16, stored as 8,192 rows of eight.
+Bit 15 of an entry is the pointer flag.
 
-You build an update in free space and publish it with one token write of a
-segment entry or a parent pointer. A lookup in flight sees either the old or
-the new structure, never a mix. Space that the update frees can be reused
-once a later read token to the stage has returned, because every packet that
-could still read it was ahead of that token.
+* With the flag clear, bits 11:0 hold the next hop.
+* With the flag set, bits 14:11 hold k - 1 and bits 10:0 a block of 128
+  entries in the next-hop pool. The segment's next-hop array has 2^k
+  entries (k from 1 to 16).
+
+The pool index is the block base (block x 128) with its low k bits replaced
+by the next k address bits (bits 15 down to 16 - k). There is no adder, so an
+array always starts on a block boundary, and an array larger than a block
+must start at a multiple of its own size. The pool holds 262,144 12-bit next
+hops in 8,192 rows of 32. A lookup takes at most three SRAM reads (segment,
+pool and record).
+
+IPv6 prefixes up to /64 use a multibit trie of eight levels with 8-bit
+strides. Level 0 is the root of 256 entries, held in flip-flops and indexed
+by key byte 0. Levels 1 to 7 each have their own RAM of 8,192 entries, which
+is 32 nodes of 256 entries. A trie entry holds a 5-bit child node (0 for
+none) and a 12-bit next hop. When the entry read at level L has a nonzero
+child c, level L + 1 is read at entry c x 256 + b, where b is key byte
+L + 1. The lookup
+keeps the next hop of the deepest entry that it reads, even when that next
+hop is 0. Entries are leaf-pushed, so you must store in every entry the
+next hop of the longest prefix that covers it. Node 0 of levels 1 to 7 is
+never reached by a lookup.
+
+You build a route change in free space and publish it with one token write
+of a segment row or a trie entry. Segment and pool writes replace a whole
+row, because the SRAM macros have no write mask, so you must keep a copy of
+every row that you write. A lookup reads each memory at one fixed position,
+so it sees the complete old or the complete new result for its address,
+never a mix. An IPv4 route of length p up to 16 covers 2^(16 - p) segment
+entries, so a /8 spans 32 rows. Such a change switches each address at the
+write of its own row, and an IPv6 change that spans several root entries
+switches each address at the write of its own entry. Space that an update
+frees can be reused once a later read token to the
+stage has returned, because every packet that could still read it was ahead
+of that token.
 
 Table configuration
 ~~~~~~~~~~~~~~~~~~~
@@ -785,7 +823,7 @@ Each table of each stage has a double-banked ``table_cfg_t`` word.
    * - ``default_action``, ``default_data``
      - Result of a miss.
    * - ``sf_index_src``
-     - Stateful index source: 0 none, 1 action data, 2 hash.
+     - Stateful index source: 0 none, 1 action data, 2 hash, 3 none.
    * - ``sf_hash``
      - Hash unit of a hash index.
    * - ``sf_data_lsb``
@@ -903,24 +941,136 @@ false.
 Stateful memory
 ~~~~~~~~~~~~~~~
 
-Each stage has a register array of 4,096 x 64 bits, 4,096 pairs of 64-bit
-packet and byte counters, and 1,024 RFC 2698 two-rate three-color meters.
-The table's ``sf_index_src`` gives the index, either action data shifted
-right by ``sf_data_lsb`` or hash ``sf_hash``, and its low 12 bits (10 for
-meters) are used. The read overlaps the instruction read.
+Each stage has a register array of 4,096 x 64 bits, 4,096 counters of a
+64-bit packet count and a 64-bit byte count, and 1,024 RFC 2698 two-rate
+three-color meters. The applied table's ``sf_index_src`` gives the index.
 
-The metadata instruction selects one operation (codes 0 to 9): none,
-register read, write, add, minimum, maximum or conditional write, counter
-update, and meter execution in color-blind or color-aware mode. A counter
-update adds 1 to the packet counter and ``pkt_len`` to the byte counter. A
-meter uses the slot's ``timestamp`` as its time. Every operation is a
-one-cycle read-modify-write at position 8, forwarded to the following
-packets, so back-to-back packets on one index see each other's updates
-exactly as in serial execution. The result of the operation is available to
-the ALUs as the STATEFUL operand.
+.. list-table:: Stateful index sources
+   :header-rows: 1
+   :widths: 10 15 75
 
-The operand encoding of ``sf_instr_t``, the condition of the conditional
-write, the meter parameters and the color encoding are not yet fixed.
+   * - Code
+     - Source
+     - Index
+   * - 0, 3
+     - NONE
+     - No access. The operation is not executed and the result is 0.
+   * - 1
+     - DATA
+     - Action data shifted right by ``sf_data_lsb``, low 12 bits (10 for a
+       meter).
+   * - 2
+     - HASH
+     - Hash ``sf_hash``, low 12 bits (10 for a meter).
+
+The metadata instruction holds the operation (``sf_instr_t``), whose 64-bit
+operand is chosen by ``src`` and ``select``.
+
+.. list-table:: Stateful operand sources
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Source
+     - Operand
+   * - 0
+     - IMM
+     - ``select``, zero-extended.
+   * - 1
+     - DATA
+     - The 64-bit action data.
+   * - 2
+     - CONTAINER
+     - Container ``select`` (0 to 111), zero-extended. An index past 111
+       reads zero.
+   * - 3
+     - HASH
+     - Hash ``select[1:0]``, zero-extended.
+   * - 4
+     - META
+     - Eight metadata bytes from byte ``select[4:0]``, big-endian. Bytes
+       past 31 read as zero.
+
+Codes 5 to 7 read zero.
+
+.. list-table:: Stateful operations
+   :header-rows: 1
+   :widths: 10 18 44 28
+
+   * - Code
+     - Operation
+     - Effect
+     - Result
+   * - 0
+     - NOP
+     - None.
+     - 0
+   * - 1
+     - REG_READ
+     - None.
+     - Register value.
+   * - 2
+     - REG_WRITE
+     - Register = operand.
+     - New register value.
+   * - 3
+     - REG_ADD
+     - Register = register + operand, modulo 2^64.
+     - New register value.
+   * - 4, 5
+     - REG_MIN, REG_MAX
+     - Register = unsigned minimum or maximum of register and operand.
+     - New register value.
+   * - 6
+     - REG_CWRITE
+     - Register = operand if the register is zero, else unchanged.
+     - New register value.
+   * - 7
+     - COUNT
+     - Packet count + 1, byte count + ``pkt_len``.
+     - New packet count.
+   * - 8
+     - METER
+     - Color-blind meter execution.
+     - Color in bits 1:0.
+   * - 9
+     - METER_AWARE
+     - Color-aware meter execution. The input color is operand bits 1:0
+       (0 green, 1 yellow, 2 or 3 red).
+     - Color in bits 1:0.
+
+Codes 10 to 15 act as NOP. Colors are 0 green, 1 yellow and 2 red, and the
+result bits above the color are zero. The result is available to the ALUs
+as the STATEFUL operand.
+
+Every operation is a one-cycle read-modify-write at position 8, forwarded
+to the following packets, so back-to-back packets on one index see each
+other's updates exactly as in serial execution. A packet ahead of a write
+token never sees the token's write, and a packet behind it always does.
+
+A meter entry (``meter_entry_t``) holds the rates ``cir`` and ``pir`` in
+bytes per cycle (unsigned 8.16 fixed point), the bursts ``cbs`` and ``pbs``
+in bytes, the bucket levels ``tc`` and ``tp`` in bytes (24.16 fixed point)
+and ``last``, the time of its last execution. A rate of 10 Gb/s, for
+example, is 3.90625 bytes per cycle at 320 MHz, stored as 256,000. A meter
+execution for a packet of B bytes (``pkt_len``) at time t (the slot's
+``timestamp``) works as follows:
+
+#. elapsed = (t - ``last``) mod 2^32.
+#. Tc = min(``tc`` + ``cir`` x elapsed, ``cbs`` x 2^16) and
+   Tp = min(``tp`` + ``pir`` x elapsed, ``pbs`` x 2^16).
+#. If Tp < B x 2^16 the color is red. Otherwise, if Tc < B x 2^16, the
+   color is yellow and Tp is reduced by B x 2^16. Otherwise the color is
+   green and Tc and Tp are both reduced by B x 2^16.
+#. Tc and Tp are stored as ``tc`` and ``tp``, and t as ``last``. This is
+   done after every execution, whatever the color.
+
+In color-aware mode a red input gives red, and a yellow input is treated as
+if Tc < B x 2^16, so it gives yellow at best. Because elapsed wraps at 2^32,
+a meter that is idle for 2^32 cycles (about 13.4 s) or longer refills less
+than its idle time would give. A ``METER_WRITE`` token stores the entry as
+given, and a ``METER_READ`` token returns it as stored. After init every
+meter, register and counter is zero.
 
 Deparser
 --------
@@ -1165,8 +1315,6 @@ Limits
 * An emitted header is at most 320 bytes.
 * A frame is at most 9,216 bytes.
 * The latency target holds for frames of up to 1,518 bytes.
-* The token layouts of the ternary, LPM, register, counter and meter
-  memories are not yet fixed.
 
 Recirculation, resubmission, several headers per transition, learning
 digests, in-band telemetry and SECDED on the table memories are not
