@@ -1,0 +1,66 @@
+# Dentex-PP build and test
+
+export DTX_ROOT := $(CURDIR)
+BUILD ?= $(CURDIR)/build
+export BUILD
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+TOPS := ingress egress
+LINT_FLAGS := --lint-only -Wall $(DTX_ROOT)/rtl/lint/verilator.vlt
+UNIT_TESTS := frontend parser reorder config hash exact ternary lpm stateful stage deparser output
+
+.PHONY: all lint test unit top top-full elab $(addprefix elab-,$(TOPS)) model formal mutants clean
+
+all: lint test elab
+
+# Lint every shipped build with Verilator and slang
+lint:
+	@for top in $(TOPS); do \
+	  echo "lint: verilator $$top"; \
+	  $(VERILATOR) $(LINT_FLAGS) -f rtl/$$top.f --top-module dtx_$${top}_top || exit 1; \
+	  echo "lint: slang $$top"; \
+	  $(SLANG) -q -f rtl/$$top.f --top dtx_$${top}_top || exit 1; \
+	done
+	@echo "lint: all builds clean"
+
+# Unit and top-level tests
+test: unit top
+
+unit:
+	@bash scripts/run_units.sh $(UNIT_TESTS)
+
+top:
+	@bash dv/scripts/run_top.sh
+
+# Every top-level test, including the longer line-rate sizes and random seeds
+top-full:
+	@TOP_TESTS="smoke programs line_rate_64 line_rate_65 line_rate_128 line_rate_512 line_rate_1518 \
+	  tunnel_rate_64 tunnel_rate_65 tunnel_rate_128 tunnel_rate_512 tunnel_rate_1518 backpressure \
+	  input_errors reset_traffic first_cycle slverr commit_traffic commit_deep token_race \
+	  insert_stream cpu_slow random_traffic:1 random_traffic:2 random_traffic:3 random_traffic:4" \
+	  bash dv/scripts/run_top.sh
+
+# One-line RTL faults from dv/mutants/mutants.tsv, each run against its unit testbench
+mutants:
+	@python3 scripts/run_mutants.py --jobs $(shell nproc)
+
+# Elaborate every build in Yosys and check the netlist
+elab: $(addprefix elab-,$(TOPS))
+
+elab-%:
+	@bash scripts/elab.sh $*
+
+# SymbiYosys proofs and their simulations
+formal:
+	@BUILD_DIR=$(BUILD)/formal bash formal/run.sh
+
+# Protocol models, outside CI
+model:
+	@bash model/run.sh epoch
+	@bash model/run.sh exact_move
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,899 @@
+// Pipeline reference model
+
+package dtx_pipe_model_pkg;
+
+  import dtx_pkg::*;
+  import dtx_model_pkg::*;
+
+  typedef byte unsigned byte_queue_t[$];
+
+  localparam int unsigned STREAM_PUNT = 2;
+  localparam int unsigned STREAM_NONE = 3;
+  localparam longint unsigned NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // Return a 16-bit one's complement sum
+  function automatic logic [15:0] ones_add(logic [15:0] a, logic [15:0] b);
+    logic [16:0] sum;
+    sum = 17'(a) + 17'(b);
+    return sum[15:0] + 16'(sum[16]);
+  endfunction
+
+  // Return the CRC of a key, most significant bit first, with zero initial value
+  function automatic logic [31:0] crc32(logic [31:0] polynomial, logic [KEY_BYTES-1:0] byte_mask,
+                                        key_t key);
+    logic [31:0] state;
+    state = '0;
+    for (int i = 0; i < int'(KEY_BYTES); i++) begin
+      logic [7:0] value;
+      value = byte_mask[i] ? key[KEY_W-1-8*i-:8] : 8'h00;
+      for (int b = 7; b >= 0; b--) begin
+        logic feedback;
+        feedback = state[31] ^ value[b];
+        state = state << 1;
+        if (feedback) state = state ^ polynomial;
+      end
+    end
+    return state;
+  endfunction
+
+  // Input packet as seen at the stream ports
+  class dtx_packet;
+    int src;
+    byte_queue_t data;
+    bit error;
+    bit out_channel;
+    int seq;
+    string name;
+    longint unsigned in_cycle;
+    longint unsigned last_cycle;
+    int index;
+
+    function new(int source, byte_queue_t frame, bit error_flag = 1'b0, bit channel = 1'b0,
+                 string label = "");
+      src = source;
+      data = frame;
+      error = error_flag;
+      out_channel = channel;
+      name = label;
+      this.seq = -1;
+      this.in_cycle = 0;
+      this.last_cycle = 0;
+      this.index = 0;
+    endfunction
+  endclass
+
+  // Predicted output of one packet
+  class dtx_expect;
+    int stream;
+    byte_queue_t data;
+    int src;
+    int seq;
+    bit epoch;
+    bit drop;
+    bit punt;
+    reason_t reason;
+    logic [7:0] egress_port;
+    logic [7:0] egress_queue;
+    logic [7:0] mirror_session;
+    bit error;
+    bit parse_fail;
+    bit unmodeled;
+    int choices;
+
+    function string describe();
+      return $sformatf(
+          "stream %0d src %0d seq %0d epoch %0d len %0d drop %0d punt %0d reason %s port %0d queue %0d session %0d error %0d",
+          stream,
+          src,
+          seq,
+          epoch,
+          data.size(),
+          drop,
+          punt,
+          reason_name(
+              reason
+          ),
+          egress_port,
+          egress_queue,
+          mirror_session,
+          error
+      );
+    endfunction
+  endclass
+
+  // One exact entry as it sits in the table
+  typedef struct {
+    logic [1:0]   mask;
+    action_id_t   action_id;
+    action_data_t data;
+  } exact_slot_t;
+
+  typedef exact_slot_t exact_slots_t[$];
+
+  // One insert, delete or modify command
+  class dtx_exact_command;
+    token_op_e op;
+    exact_entry_t entry;
+    int tag;
+    longint unsigned issue_cycle;
+    longint unsigned done_cycle;
+    status_e status;
+    bit applied;
+  endclass
+
+  // Commit window: the flip falls between the request and its response
+  typedef struct {
+    longint unsigned start_cycle;
+    longint unsigned end_cycle;
+    bit              epoch;
+  } commit_window_t;
+
+  class dtx_pipe_model;
+
+    dtx_parse_model parser;
+    bit egress_build;
+    int num_stages;
+
+    // Banked configuration
+    table_id_t first_table[2];
+    hdr_offset_t hdr_growth[2];
+    xbar_slice_t xbar[2][MAX_STAGES][NUM_TABLE_KINDS*2];
+    hash_cfg_t hash[2][MAX_STAGES][NUM_HASHES];
+    table_cfg_t table_cfg[2][MAX_STAGES][NUM_TABLE_KINDS];
+    logic [CFG_DATA_W-1:0] imem[2][MAX_STAGES][NUM_ACTIONS*ACTION_SLICES];
+    emit_slice_t emit[2][2];
+    csum_cfg_t csum[2][NUM_CSUM_UNITS];
+
+    // Registers
+    logic [63:0] punt_mask;
+    int frame_limit[NUM_SOURCES];
+    bit active_epoch;
+    bit committed;
+    commit_window_t commits[$];
+
+    // Exact command log per stage and key
+    dtx_exact_command exact_log[string][$];
+    int exact_count[MAX_STAGES];
+
+    // Sequence numbers and counters
+    int next_seq[NUM_SOURCES];
+    longint drop_count[NUM_REASONS];
+    longint punt_count[NUM_REASONS];
+    longint error_count[NUM_REASONS];
+    longint packets_in[NUM_SOURCES];
+    longint packets_out[NUM_SOURCES];
+
+    // Exact lookups of the last prediction: key name and number of commands seen
+    string lookup_keys[$];
+    int lookup_versions[$];
+
+    // Per-prediction scratch
+    local int choice_digits;
+    local int choice_value;
+    local int choice_count;
+    local bit unmodeled;
+
+    function new(bit egress = 1'b0);
+      egress_build = egress;
+      num_stages = egress_build ? int'(EGRESS_STAGES) : int'(INGRESS_STAGES);
+      parser = new();
+      reset();
+    endfunction
+
+    // Return to the state after reset
+    function void reset();
+      parser = new();
+      for (int b = 0; b < 2; b++) begin
+        first_table[b] = '0;
+        hdr_growth[b] = '0;
+        emit[b][0] = '0;
+        emit[b][1] = '0;
+        for (int s = 0; s < int'(MAX_STAGES); s++) begin
+          for (int i = 0; i < int'(NUM_TABLE_KINDS); i++) table_cfg[b][s][i] = '0;
+          for (int i = 0; i < int'(NUM_TABLE_KINDS * 2); i++) xbar[b][s][i] = '0;
+          for (int i = 0; i < int'(NUM_HASHES); i++) hash[b][s][i] = '0;
+          for (int i = 0; i < int'(NUM_ACTIONS * ACTION_SLICES); i++) imem[b][s][i] = '0;
+        end
+        for (int u = 0; u < int'(NUM_CSUM_UNITS); u++) csum[b][u] = '0;
+      end
+      punt_mask = '0;
+      foreach (frame_limit[i]) frame_limit[i] = MAX_FRAME_BYTES;
+      active_epoch = 1'b0;
+      committed = 1'b0;
+      commits.delete();
+      exact_log.delete();
+      foreach (exact_count[i]) exact_count[i] = 0;
+      foreach (next_seq[i]) next_seq[i] = 0;
+      foreach (drop_count[i]) begin
+        drop_count[i]  = 0;
+        punt_count[i]  = 0;
+        error_count[i] = 0;
+      end
+      foreach (packets_in[i]) begin
+        packets_in[i]  = 0;
+        packets_out[i] = 0;
+      end
+    endfunction
+
+    // Configuration writes
+
+    // Return whether a target and index exist
+    function bit cfg_address_valid(int target, int stage, int index);
+      bit stage_ok;
+      stage_ok = stage >= 0 && stage < num_stages;
+      case (cfg_target_e'(target))
+        CFG_GLOBAL: return index >= 0 && index <= int'(GLOBAL_HDR_GROWTH);
+        CFG_PARSE_TCAM, CFG_PARSE_ACTION: return index >= 0 && index < int'(PARSE_TABLE_DEPTH);
+        CFG_XBAR: return stage_ok && index >= 0 && index < int'(NUM_TABLE_KINDS * 2);
+        CFG_HASH: return stage_ok && index >= 0 && index < int'(NUM_HASHES);
+        CFG_TABLE: return stage_ok && index >= 0 && index < int'(NUM_TABLE_KINDS);
+        CFG_ACTION: return stage_ok && index >= 0 && index < int'(NUM_ACTIONS * ACTION_SLICES);
+        CFG_EMIT: return index >= 0 && index < 2;
+        CFG_CSUM: return index >= 0 && index < int'(NUM_CSUM_UNITS);
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    // Return whether a stage has an exact entry live in an epoch
+    function bit exact_live(int stage, bit epoch);
+      string prefix;
+      prefix = $sformatf("%0d_", stage);
+      foreach (exact_log[name]) begin
+        exact_slot_t slots[$];
+        if (name.substr(0, prefix.len() - 1) != prefix) continue;
+        slots = replay(name, null);
+        foreach (slots[i]) if (slots[i].mask[epoch]) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Predict the response of a configuration write: 1 means OKAY
+    function bit cfg_write_allowed(bit bank, int target, int stage, int index, bit shadow_draining);
+      if (bank == active_epoch) return 1'b0;
+      if (shadow_draining) return 1'b0;
+      if (!cfg_address_valid(target, stage, index)) return 1'b0;
+      if ((target == int'(CFG_HASH) || (target == int'(CFG_XBAR) && index < 2)) && exact_live(
+              stage, bank
+          ))
+        return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function void cfg_write(bit bank, int target, int stage, int index,
+                            logic [CFG_DATA_W-1:0] data);
+      case (cfg_target_e'(target))
+        CFG_GLOBAL: begin
+          if (index == int'(GLOBAL_PARSE_START))
+            parser.set_start(bank, data[$bits(parse_start_t)-1:0]);
+          else if (index == int'(GLOBAL_FIRST_TABLE)) first_table[bank] = data[7:0];
+          else if (index == int'(GLOBAL_HDR_GROWTH)) hdr_growth[bank] = data[HDR_OFFSET_W-1:0];
+        end
+        CFG_PARSE_TCAM: parser.write_tcam(bank, index, data[$bits(parse_tcam_entry_t)-1:0]);
+        CFG_PARSE_ACTION: parser.write_action(bank, index, data[$bits(parse_action_t)-1:0]);
+        CFG_XBAR: xbar[bank][stage][index] = data[$bits(xbar_slice_t)-1:0];
+        CFG_HASH: hash[bank][stage][index] = data[$bits(hash_cfg_t)-1:0];
+        CFG_TABLE: table_cfg[bank][stage][index] = data[$bits(table_cfg_t)-1:0];
+        CFG_ACTION: imem[bank][stage][index] = data;
+        CFG_EMIT: emit[bank][index] = data[$bits(emit_slice_t)-1:0];
+        CFG_CSUM: csum[bank][index] = data[$bits(csum_cfg_t)-1:0];
+        default: ;
+      endcase
+    endfunction
+
+    // Record a commit that took effect between two cycles
+    function void commit(longint unsigned start_cycle, longint unsigned end_cycle);
+      commit_window_t window;
+      active_epoch = !active_epoch;
+      committed = 1'b1;
+      window.start_cycle = start_cycle;
+      window.end_cycle = end_cycle;
+      window.epoch = active_epoch;
+      commits.push_back(window);
+    endfunction
+
+    // Return the epochs a packet admitted in a cycle may carry, bit e set for epoch e
+    function logic [1:0] epoch_candidates(longint unsigned cycle);
+      logic [1:0] result;
+      bit epoch;
+      epoch  = 1'b0;
+      result = '0;
+      foreach (commits[i]) begin
+        if (cycle > commits[i].end_cycle) begin
+          epoch = commits[i].epoch;
+        end else if (cycle >= commits[i].start_cycle) begin
+          result[!commits[i].epoch] = 1'b1;
+          result[commits[i].epoch]  = 1'b1;
+          return result;
+        end
+      end
+      result[epoch] = 1'b1;
+      return result;
+    endfunction
+
+    // Exact-match commands
+
+    local function string key_name(int stage, logic [EXACT_KEY_W-1:0] key);
+      return $sformatf("%0d_%032h", stage, key);
+    endfunction
+
+    // Return the expected status of a command against the entries of its key
+    local function status_e predict_status(int stage, token_op_e op, exact_entry_t entry,
+                                           exact_slot_t slots[$]);
+      bit found;
+      found = 1'b0;
+      foreach (slots[i]) if ((slots[i].mask & entry.epoch_mask) != 0) found = 1'b1;
+      case (op)
+        TOK_EXACT_INSERT: begin
+          if (entry.epoch_mask == 2'b00) return STATUS_BAD_COMMAND;
+          if (found) return STATUS_EXISTS;
+          if (entry.epoch_mask == 2'b11 && hash_banks_differ(stage)) return STATUS_HASH_MISMATCH;
+          return STATUS_OK;
+        end
+        TOK_EXACT_DELETE, TOK_EXACT_MODIFY: return found ? STATUS_OK : STATUS_NOT_FOUND;
+        default: return STATUS_BAD_COMMAND;
+      endcase
+    endfunction
+
+    function bit hash_banks_differ(int stage);
+      for (int i = 0; i < int'(NUM_HASHES); i++) begin
+        if (hash[0][stage][i] != hash[1][stage][i]) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Log a command when its token is issued and return it
+    function dtx_exact_command exact_issue(int stage, token_op_e op, int tag, exact_entry_t entry,
+                                           longint unsigned cycle);
+      dtx_exact_command command;
+      command = new();
+      command.op = op;
+      command.entry = entry;
+      command.tag = tag;
+      command.issue_cycle = cycle;
+      command.done_cycle = NEVER;
+      command.status = STATUS_OK;
+      command.applied = 1'b0;
+      exact_log[key_name(stage, entry.key)].push_back(command);
+      return command;
+    endfunction
+
+    // Close a command with its response; returns 1 when the status is one the model allows
+    function bit exact_complete(int stage, dtx_exact_command command, status_e status,
+                                longint unsigned cycle, output string expected);
+      exact_slot_t slots[$];
+      status_e predicted;
+      string name;
+      bit allowed;
+      name = key_name(stage, command.entry.key);
+      slots = replay(name, command);
+      predicted = predict_status(stage, command.op, command.entry, slots);
+      expected = predicted.name();
+      allowed = (status == predicted);
+      if (command.op == TOK_EXACT_INSERT && predicted == STATUS_OK) begin
+        expected = "STATUS_OK or STATUS_STASHED";
+        allowed  = status inside {STATUS_OK, STATUS_STASHED};
+        // Placement is not modelled, so a full table is accepted only near capacity
+        if (status == STATUS_FULL &&
+            exact_count[stage] >= int'(EXACT_WAYS * EXACT_WAY_DEPTH * 85 / 100))
+          allowed = 1'b1;
+      end
+      command.status = allowed ? status : predicted;
+      command.done_cycle = cycle;
+      command.applied = 1'b1;
+      if (command.op == TOK_EXACT_INSERT && command.status inside {STATUS_OK, STATUS_STASHED})
+        exact_count[stage]++;
+      if (command.op == TOK_EXACT_DELETE && command.status == STATUS_OK) exact_count[stage]--;
+      return allowed;
+    endfunction
+
+    // Replay a key's commands that come before one command
+    function exact_slots_t replay(string name, dtx_exact_command stop);
+      exact_slot_t slots[$];
+      foreach (exact_log[name][i]) begin
+        if (exact_log[name][i] == stop) break;
+        apply_command(slots, exact_log[name][i]);
+      end
+      return slots;
+    endfunction
+
+    local function void apply_command(ref exact_slot_t slots[$], input dtx_exact_command command);
+      exact_slot_t slot;
+      int hit;
+      hit = -1;
+      foreach (slots[i]) begin
+        if (hit < 0 && (slots[i].mask & command.entry.epoch_mask) != 0) hit = i;
+      end
+      case (command.op)
+        TOK_EXACT_INSERT: begin
+          if (command.status inside {STATUS_OK, STATUS_STASHED}) begin
+            slot.mask = command.entry.epoch_mask;
+            slot.action_id = command.entry.action_id;
+            slot.data = command.entry.action_data;
+            slots.push_back(slot);
+          end
+        end
+        TOK_EXACT_DELETE: if (hit >= 0 && command.status == STATUS_OK) slots.delete(hit);
+        TOK_EXACT_MODIFY: begin
+          if (hit >= 0 && command.status == STATUS_OK) begin
+            slots[hit].mask = command.entry.epoch_mask;
+            slots[hit].action_id = command.entry.action_id;
+            slots[hit].data = command.entry.action_data;
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Look up one key for a packet that entered at in_cycle and left at out_cycle
+    local function bit exact_lookup(int stage, logic [EXACT_KEY_W-1:0] key, bit epoch,
+                                    longint unsigned in_cycle, longint unsigned out_cycle,
+                                    output action_id_t action_id, output action_data_t data);
+      string name;
+      exact_slot_t slots[$];
+      int definite;
+      int possible;
+      int taken;
+      name = key_name(stage, key);
+      action_id = '0;
+      data = '0;
+      if (!exact_log.exists(name)) return 1'b0;
+
+      // Count commands surely applied and those that may be
+      definite = 0;
+      possible = 0;
+      foreach (exact_log[name][i]) begin
+        dtx_exact_command command;
+        command = exact_log[name][i];
+        if (command.applied && command.done_cycle < in_cycle) definite = i + 1;
+        else if (command.issue_cycle <= out_cycle) possible = i + 1;
+      end
+      if (possible < definite) possible = definite;
+
+      // Pick one prefix length for this lookup
+      taken = definite;
+      if (possible > definite) begin
+        int radix;
+        radix = possible - definite + 1;
+        taken = definite + (choice_value % radix);
+        choice_value = choice_value / radix;
+        choice_count = choice_count * radix;
+        choice_digits++;
+      end
+      lookup_keys.push_back(name);
+      lookup_versions.push_back(taken);
+      for (int i = 0; i < taken; i++) apply_command(slots, exact_log[name][i]);
+      foreach (slots[i]) begin
+        if (slots[i].mask[epoch]) begin
+          action_id = slots[i].action_id;
+          data = slots[i].data;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Packet processing
+
+    // Register the admission of a packet and give it its sequence number
+    function void admit(dtx_packet packet);
+      packet.seq = next_seq[packet.src];
+      next_seq[packet.src] = (next_seq[packet.src] + 1) % (1 << SEQ_W);
+      packets_in[packet.src]++;
+    endfunction
+
+    // Return the sum of the covered valid containers
+    function logic [15:0] checksum_sum(phv_t phv, csum_cfg_t config_word);
+      logic [15:0] sum;
+      sum = '0;
+      for (int c = 0; c < int'(NUM_CONTAINERS); c++) begin
+        logic [31:0] value;
+        int width;
+        if (!(config_word.covered[c] && phv.valid[c])) continue;
+        value = container_value(phv.data, c);
+        width = container_width(c);
+        if (width == 1) begin
+          sum = ones_add(sum, config_word.odd[c] ? {8'h00, value[7:0]} : {value[7:0], 8'h00});
+        end else if (width == 2) begin
+          sum = ones_add(sum, config_word.odd[c] ? {value[7:0], value[15:8]} : value[15:0]);
+        end else begin
+          sum = ones_add(sum, config_word.odd[c] ? {value[23:16], value[31:24]} : value[31:16]);
+          sum = ones_add(sum, config_word.odd[c] ? {value[7:0], value[15:8]} : value[15:0]);
+        end
+      end
+      return sum;
+    endfunction
+
+    // Build the 512-bit key of a table
+    local function key_t build_key(bit epoch, int stage, int kind, phv_t phv, meta_t meta);
+      key_t key;
+      logic [PHV_BYTES-1:0][7:0] phv_view;
+      logic [META_BYTES-1:0][7:0] meta_view;
+      phv_view = phv_bytes(phv.data);
+      meta_view = meta_bytes(meta);
+      key = '0;
+      for (int i = 0; i < int'(KEY_BYTES); i++) begin
+        xbar_slice_t slice;
+        int select;
+        logic [7:0] value;
+        slice  = xbar[epoch][stage][kind*2+i/int'(XBAR_SLICE_SELECTS)];
+        select = int'(slice[i%int'(XBAR_SLICE_SELECTS)]);
+        if (select < int'(PHV_BYTES)) value = phv_view[select];
+        else if (select < int'(XBAR_SOURCES)) value = meta_view[select-int'(PHV_BYTES)];
+        else value = 8'h00;
+        key[KEY_W-1-8*i-:8] = value;
+      end
+      return key;
+    endfunction
+
+    // Return action data bytes from a start byte, zero past byte 7
+    local function logic [31:0] data_bytes(action_data_t data, int first, int width);
+      logic [31:0] value;
+      value = '0;
+      for (int b = 0; b < width; b++) begin
+        int index;
+        index = first + b;
+        value = (value << 8) | ((index < 8) ? 32'(data[63-8*index-:8]) : 32'h0);
+      end
+      return value;
+    endfunction
+
+    // Return metadata bytes from a start byte, zero past byte 31
+    local function logic [31:0] meta_value(meta_t meta, int first, int width);
+      logic [META_BYTES-1:0][7:0] view;
+      logic [31:0] value;
+      view  = meta_bytes(meta);
+      value = '0;
+      for (int b = 0; b < width; b++) begin
+        int index;
+        index = first + b;
+        value = (value << 8) | ((index < int'(META_BYTES)) ? 32'(view[index]) : 32'h0);
+      end
+      return value;
+    endfunction
+
+    local function logic [31:0] width_mask(int width);
+      return (width == 4) ? 32'hFFFF_FFFF : ((32'h1 << (8 * width)) - 1);
+    endfunction
+
+    // Read an ALU operand from the stage inputs
+    local function logic [31:0] operand(alu_instr_t instr, int container, phv_t phv, meta_t meta,
+                                        action_data_t data, logic [NUM_HASHES-1:0][31:0] hashes);
+      int width;
+      int base;
+      int count;
+      width = container_width(container);
+      case (instr.src)
+        OPD_IMM:  return 32'(instr.imm) & width_mask(width);
+        OPD_DATA: return data_bytes(data, int'(instr.select[2:0]), width);
+        OPD_CONTAINER: begin
+          base  = (width == 1) ? 0 : (width == 2) ? int'(C16_BASE) : int'(C32_BASE);
+          count = (width == 1) ? int'(NUM_C8) : (width == 2) ? int'(NUM_C16) : int'(NUM_C32);
+          if (int'(instr.select) >= count) return '0;
+          return container_value(phv.data, base + int'(instr.select));
+        end
+        OPD_HASH: return hashes[instr.select[1:0]] & width_mask(width);
+        OPD_META: return meta_value(meta, int'(instr.select[4:0]), width);
+        OPD_STATEFUL: begin
+          unmodeled = 1'b1;
+          return '0;
+        end
+        default:  return '0;
+      endcase
+    endfunction
+
+    // Apply a metadata op and return the new field value
+    local function logic [15:0] meta_field(meta_op_t op, logic [15:0] current, int width,
+                                           action_data_t data);
+      if (!op.enable) return current;
+      if (op.from_data) return 16'(data_bytes(data, int'(op.data_byte), width));
+      return (width == 1) ? {8'h00, op.imm[7:0]} : op.imm;
+    endfunction
+
+    // Run one action on the PHV and metadata
+    local function void run_action(bit epoch, int stage, action_id_t action_id, action_data_t data,
+                                   logic [NUM_HASHES-1:0][31:0] hashes, ref phv_t phv,
+                                   ref meta_t meta);
+      phv_t entry_phv;
+      meta_t entry_meta;
+      meta_instr_t meta_word;
+      logic [31:0] value;
+      logic [31:0] compare;
+      bit taken;
+
+      entry_phv  = phv;
+      entry_meta = meta;
+
+      // Run one ALU per container on the stage inputs
+      for (int c = 0; c < int'(NUM_CONTAINERS); c++) begin
+        alu_slice_t slice;
+        alu_instr_t instr;
+        logic [31:0] old_value;
+        logic [31:0] opd;
+        int width;
+        slice = imem[epoch][stage][int'(action_id)*int'(ACTION_SLICES)+c/int'(ALUS_PER_SLICE)]
+            [$bits(alu_slice_t)-1:0];
+        instr = slice[c%int'(ALUS_PER_SLICE)];
+        if (instr.op == ALU_NOP) continue;
+        width = container_width(c);
+        old_value = container_value(entry_phv.data, c);
+        opd = operand(instr, c, entry_phv, entry_meta, data, hashes);
+        case (instr.op)
+          ALU_SET: begin
+            value = opd;
+            phv.valid[c] = 1'b1;
+          end
+          ALU_ADD: value = old_value + opd;
+          ALU_SUB: value = old_value - opd;
+          ALU_AND: value = old_value & opd;
+          ALU_OR:  value = old_value | opd;
+          ALU_XOR: value = old_value ^ opd;
+          ALU_SHL: value = old_value << opd[4:0];
+          ALU_SHR: value = (old_value & width_mask(width)) >> opd[4:0];
+          ALU_SET_VALID: begin
+            value = old_value;
+            phv.valid[c] = 1'b1;
+          end
+          ALU_CLR_VALID: begin
+            value = old_value;
+            phv.valid[c] = 1'b0;
+          end
+          default: value = old_value;
+        endcase
+        phv.data = with_container(phv.data, c, value & width_mask(width));
+      end
+
+      // Apply the metadata ops
+      meta_word = imem[epoch][stage][int'(action_id)*int'(ACTION_SLICES)+int'(ACTION_META_SLICE)]
+          [$bits(meta_instr_t)-1:0];
+      meta.egress_port = meta_field(meta_word.egress_port, 16'(meta.egress_port), 1, data) [7:0];
+      meta.egress_queue = meta_field(meta_word.egress_queue, 16'(meta.egress_queue), 1, data) [7:0];
+      meta.mirror_session =
+          meta_field(meta_word.mirror_session, 16'(meta.mirror_session), 1, data) [7:0];
+      meta.trunc_len = meta_field(meta_word.trunc_len, meta.trunc_len, 2, data);
+      meta.scratch[15:0] = meta_field(meta_word.scratch, meta.scratch[15:0], 2, data);
+      if (meta_word.disposition == DISP_DROP) begin
+        meta.flags.drop = 1'b1;
+        meta.reason = meta_word.reason;
+      end else if (meta_word.disposition == DISP_PUNT) begin
+        meta.flags.punt = 1'b1;
+        meta.reason = meta_word.reason;
+      end
+
+      // Choose the next table on the new PHV
+      value   = container_value(phv.data, int'(meta_word.next.container));
+      compare = meta_word.next.imm;
+      case (meta_word.next.kind)
+        PRED_ALWAYS: taken = 1'b1;
+        PRED_CONTAINER_BIT: taken = value[meta_word.next.bit_index];
+        PRED_VALID_BIT:
+        taken = (int'(meta_word.next.container) < int'(NUM_CONTAINERS)) &&
+            phv.valid[meta_word.next.container];
+        default: begin
+          case (meta_word.next.compare)
+            CMP_EQ:  taken = value == compare;
+            CMP_NE:  taken = value != compare;
+            CMP_LT:  taken = value < compare;
+            CMP_GE:  taken = value >= compare;
+            CMP_GT:  taken = value > compare;
+            CMP_LE:  taken = value <= compare;
+            default: taken = 1'b0;
+          endcase
+        end
+      endcase
+      meta.next_table = taken ? meta_word.next.next_true : meta_word.next.next_false;
+    endfunction
+
+    // Return whether a stage holds a table kind
+    function bit stage_has(int stage, int kind);
+      stage_features_t features;
+      features = egress_build ? EGRESS_FEATURES[stage] : INGRESS_FEATURES[stage];
+      case (table_kind_e'(kind))
+        TABLE_EXACT: return features.exact;
+        TABLE_TERNARY: return features.ternary;
+        TABLE_LPM4, TABLE_LPM6: return features.lpm;
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    // Predict the output of a packet under one epoch and one choice of pending commands
+    function dtx_expect predict(dtx_packet packet, bit epoch, int choice,
+                                longint unsigned out_cycle);
+      dtx_expect expect_out;
+      byte_queue_t frame;
+      byte_queue_t header;
+      parse_result_t result;
+      phv_t phv;
+      meta_t meta;
+      logic [15:0] presum[NUM_CSUM_UNITS];
+      int length;
+      bit oversize;
+      bit rx_error;
+      int reserved;
+
+      expect_out = new();
+      choice_digits = 0;
+      choice_value = choice;
+      choice_count = 1;
+      unmodeled = 1'b0;
+      lookup_keys.delete();
+      lookup_versions.delete();
+
+      // Cut at the frame limit
+      frame = packet.data;
+      oversize = 1'b0;
+      if (frame.size() > frame_limit[packet.src]) begin
+        frame = frame[0:frame_limit[packet.src]-1];
+        oversize = 1'b1;
+      end
+      length   = frame.size();
+      rx_error = packet.error || oversize;
+
+      // Parse, with runt frames failing
+      result   = parser.parse(epoch, frame);
+      if (length < int'(RUNT_BYTES)) begin
+        result.fail = 1'b1;
+        result.reason = RSN_RUNT;
+        result.parse_end = '0;
+        result.phv = '0;
+      end
+
+      // Fill the metadata at pipe entry
+      meta = '0;
+      phv = result.phv;
+      meta.flags.src = 2'(packet.src);
+      meta.flags.epoch = epoch;
+      meta.flags.parse_fail = result.fail;
+      meta.flags.rx_error = rx_error;
+      meta.flags.oversize = oversize;
+      meta.out_channel = (packet.src == int'(SRC_CPU)) ? packet.out_channel : packet.src[0];
+      meta.transitions = result.transitions;
+      meta.parse_end = 16'(result.parse_end);
+      meta.pkt_len = 16'(length);
+      meta.seq = seq_t'(packet.seq);
+      meta.next_table = first_table[epoch];
+      if (result.fail) begin
+        meta.reason = result.reason;
+        if (punt_mask[result.reason]) meta.flags.punt = 1'b1;
+        else meta.flags.drop = 1'b1;
+      end
+      for (int u = 0; u < int'(NUM_CSUM_UNITS); u++) begin
+        presum[u] = checksum_sum(phv, csum[epoch][u]);
+        meta.csum_presum[u] = presum[u];
+      end
+
+      // Run the stages
+      for (int stage = 0; stage < num_stages; stage++) begin
+        int kind;
+        table_cfg_t config_word;
+        key_t key;
+        logic [NUM_HASHES-1:0][31:0] hashes;
+        action_id_t action_id;
+        action_data_t action_data;
+        if (meta.flags.parse_fail) break;
+        if (int'(meta.next_table[7:4]) != stage) continue;
+        kind = int'(meta.next_table[3:0]);
+        if (!stage_has(stage, kind)) continue;
+        config_word = table_cfg[epoch][stage][kind];
+        if (!config_word.enable) continue;
+        key = build_key(epoch, stage, kind, phv, meta);
+        for (int h = 0; h < int'(NUM_HASHES); h++) begin
+          hashes[h] = crc32(hash[epoch][stage][h].polynomial, hash[epoch][stage][h].byte_mask, key);
+        end
+        action_id   = config_word.default_action;
+        action_data = config_word.default_data;
+        if (kind == int'(TABLE_EXACT)) begin
+          action_id_t   hit_id;
+          action_data_t hit_data;
+          if (exact_lookup(
+                  stage,
+                  key[KEY_W-1-:EXACT_KEY_W],
+                  epoch,
+                  packet.in_cycle,
+                  out_cycle,
+                  hit_id,
+                  hit_data
+              )) begin
+            action_id   = hit_id;
+            action_data = hit_data;
+          end
+        end else begin
+          unmodeled = 1'b1;
+        end
+        run_action(epoch, stage, action_id, action_data, hashes, phv, meta);
+      end
+
+      // Update the checksums on the outgoing PHV
+      if (!meta.flags.parse_fail) begin
+        phv_t outgoing;
+        outgoing = phv;
+        for (int u = 0; u < int'(NUM_CSUM_UNITS); u++) begin
+          csum_cfg_t config_word;
+          logic [15:0] field;
+          logic [15:0] fresh;
+          logic [15:0] sum;
+          config_word = csum[epoch][u];
+          if (config_word.mode == CSUM_OFF || !outgoing.valid[config_word.field]) continue;
+          field = container_value(outgoing.data, int'(config_word.field)) [15:0];
+          fresh = checksum_sum(outgoing, config_word);
+          sum   = ones_add(ones_add(~field, ~presum[u]), fresh);
+          case (config_word.mode)
+            CSUM_INCREMENTAL: field = ~sum;
+            CSUM_RECOMPUTE:   field = ~fresh;
+            default: begin
+              if (field != 16'h0000) begin
+                field = ~sum;
+                if (field == 16'h0000) field = 16'hFFFF;
+              end
+            end
+          endcase
+          phv.data = with_container(phv.data, int'(config_word.field), 32'(field));
+        end
+      end
+
+      // Emit the header
+      header.delete();
+      if (!meta.flags.parse_fail) begin
+        for (int slot = 0; slot < int'(EMIT_SLOTS); slot++) begin
+          emit_ref_t reference;
+          int width;
+          logic [31:0] value;
+          reference = emit[epoch][slot/int'(EMIT_SLICE_SLOTS)][slot%int'(EMIT_SLICE_SLOTS)];
+          if (!reference.valid || int'(reference.container) >= int'(NUM_CONTAINERS)) continue;
+          if (!phv.valid[reference.container]) continue;
+          width = container_width(int'(reference.container));
+          value = container_value(phv.data, int'(reference.container));
+          for (int b = width - 1; b >= 0; b--) header.push_back(value[8*b+:8]);
+        end
+        reserved = (int'(meta.parse_end) + int'(hdr_growth[epoch]) + int'(BEAT_BYTES) - 1) /
+            int'(BEAT_BYTES);
+        if (reserved > int'(HDR_ROWS)) reserved = int'(HDR_ROWS);
+        if (header.size() > int'(HDR_MAX_BYTES) || header.size() > reserved * int'(BEAT_BYTES))
+        begin
+          meta.flags.drop = 1'b1;
+          meta.flags.punt = 1'b0;
+          meta.reason = RSN_EMIT_OVERFLOW;
+          meta.parse_end = '0;
+          header.delete();
+        end
+      end
+
+      // Join the header with the rest of the frame
+      expect_out.data = header;
+      for (int i = int'(meta.parse_end); i < length; i++) expect_out.data.push_back(frame[i]);
+      if (egress_build && meta.trunc_len != 0 && expect_out.data.size() > int'(meta.trunc_len))
+        expect_out.data = expect_out.data[0:int'(meta.trunc_len)-1];
+
+      // Route the packet
+      expect_out.src = packet.src;
+      expect_out.seq = packet.seq;
+      expect_out.epoch = epoch;
+      expect_out.drop = meta.flags.drop;
+      expect_out.punt = meta.flags.punt;
+      expect_out.reason = meta.reason;
+      expect_out.egress_port = meta.egress_port;
+      expect_out.egress_queue = meta.egress_queue;
+      expect_out.mirror_session = meta.mirror_session;
+      expect_out.error = rx_error;
+      expect_out.parse_fail = meta.flags.parse_fail;
+      expect_out.unmodeled = unmodeled;
+      expect_out.choices = choice_count;
+      if (meta.flags.punt) expect_out.stream = STREAM_PUNT;
+      else if (meta.flags.drop && egress_build) expect_out.stream = STREAM_NONE;
+      else expect_out.stream = int'(meta.out_channel);
+      return expect_out;
+    endfunction
+
+    // Count a packet that left as predicted
+    function void count(dtx_packet packet, dtx_expect expect_out);
+      packets_out[packet.src]++;
+      if (expect_out.parse_fail) error_count[expect_out.reason]++;
+      if (expect_out.error && packet.data.size() > frame_limit[packet.src])
+        error_count[RSN_OVERSIZE]++;
+      else if (packet.error) error_count[RSN_RX_ERROR]++;
+      if (expect_out.punt) punt_count[expect_out.reason]++;
+      else if (expect_out.drop) drop_count[expect_out.reason]++;
+    endfunction
+
+  endclass
+
+endpackage
