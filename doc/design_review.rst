@@ -24,7 +24,8 @@ a limit that was recorded rather than fixed.
      - High
      - Only the bytes a transition uses are checked and waited for. Other
        window bytes read as zero.
-     - Test to be named
+     - Parser unit tests frame64, hdr_256, hdr_cross_256 and
+       end_at_packet_end.
    * - 2
      - With 64-byte five-header frames on both channels, contexts held from
        start of packet needed 15 against 12, and a 16-transition packet at
@@ -33,7 +34,9 @@ a limit that was recorded rather than fixed.
      - High
      - 24 contexts, separate from the 12 loop slots, and a loop slot held
        only during transitions. Reorder queues of 32 entries.
-     - Test to be named
+     - Top-level tests line_rate_64 and tunnel_rate_64 (no stall beyond
+       pacing). Parser unit test throughput. The case of a deep packet
+       followed by a burst of 64-byte packets has no test yet.
    * - 3
      - An IPv6 header needs 40 bytes but a transition extracted at most 32,
        and IPv4 with IHL 6 lost its option bytes.
@@ -41,7 +44,8 @@ a limit that was recorded rather than fixed.
      - Sixteen extract operations per transition over bytes 0 to 63 past
        the base. Operations past the header length are skipped, so options
        are extracted only when present.
-     - Test to be named
+     - Parser unit tests tunnel, ipv4_options and tcp_options. Top-level
+       tunnel_rate tests, with Scapy dissecting the outputs.
    * - 4
      - A program change alters a stage's key layout while packets of both
        epochs are in the pipe, and one of them uses an entry built for the
@@ -49,7 +53,9 @@ a limit that was recorded rather than fixed.
      - High
      - Exact and ternary entries carry an epoch mask. New entries go in for
        the shadow epoch, and old ones are deleted after release.
-     - Test to be named
+     - Exact unit test of epoch masks. Murphi model exact_move. A key-layout
+       change of a populated table under full traffic has no top-level test
+       yet.
    * - 5
      - Inserts streamed faster than the insertion engine completes them
        under full traffic lost a command. Read tokens could leave the pipe
@@ -58,28 +64,32 @@ a limit that was recorded rather than fixed.
      - Command credits per stage and reserved response entries.
        Maintenance requests come first in the reserved slot. A command takes
        effect at completion and returns a tagged status.
-     - Test to be named
+     - Configuration unit tests token_credits and read_token_burst. Exact
+       unit tests of streamed commands. Top-level insert_stream, whose
+       AXI4-Lite pace may not exceed the completion rate.
    * - 6
      - A 10,000-byte frame against a 9,216-byte limit had already started
        to leave, so it could not be dropped and left cut but looking good.
      - Medium
      - The front end ends the frame at the limit with the error flag on its
        last beat in both builds and counts it as OVERSIZE.
-     - Test to be named
+     - Front-end unit tests oversize_default and oversize_small. Top-level
+       input_errors.
    * - 7
      - A commit right after a polynomial write let new-epoch packets hash
        with partly computed constants and miss present keys.
      - Medium
      - A commit is refused with SLVERR while a constant engine is busy.
        The busy bit is in the commit status register.
-     - Test to be named
+     - Configuration unit test commit_after_polynomial_write. Top-level
+       slverr. Murphi model epoch (BusyFromAccept).
    * - 8
      - A slow CPU injection of a 1,518-byte packet sent cut-through held
        channel 0's output for hundreds of cycles.
      - Medium
      - CPU packets are sent store-and-forward. Channels are not held by
        them.
-     - Test to be named
+     - Output unit test cpu_merge. Top-level cpu_slow.
    * - 9
      - The first loop cycle of a parser engine held a 256-byte select, the
        ternary compare and the encode, about 4 ns against 3.125 ns.
@@ -87,7 +97,8 @@ a limit that was recorded rather than fixed.
      - The second cycle forms the next 32-byte window, and the base add is
        9 bits. If the loop still fails timing, an engine interleaves three
        packets in a three-cycle loop.
-     - Test to be named
+     - Not closed: synthesis of one engine was tried twice and did not finish
+       within 30 minutes (known issue).
    * - 10
      - A 16-transition packet with entry contention took up to 177 cycles
        against the 160-cycle target.
@@ -95,7 +106,8 @@ a limit that was recorded rather than fixed.
      - Stateful index read beside the instruction read, one-cycle crossbar,
        meter multiply after the read, 11-cycle stages (15 for LPM), first
        output beat from the first 64 compacted bytes. The budget is 151.
-     - Test to be named
+     - Latency checked on every packet of the top-level tests against 160
+       cycles.
    * - 11
      - Egress VXLAN-over-IPv6 encapsulation of 64-byte packets with the
        output held emitted 112 header bytes against a 42-byte reservation
@@ -103,21 +115,24 @@ a limit that was recorded rather than fixed.
      - High
      - The reservation at parse end adds the epoch's header growth. A header
        beyond its reservation is dropped with EMIT_OVERFLOW.
-     - Test to be named
+     - Output unit test credits and deparser unit tests of 320 and 321-byte
+       headers and reserved rows. The egress encapsulation test with the
+       output held has no test yet.
    * - 12
      - A 1,518-byte frame at 100 Gb/s entered the pipe before its last beat,
        so byte counters and meters used a partial length.
      - High
      - A packet stays at its reorder queue head until its last beat has
        arrived, so its length is known at pipe entry.
-     - Test to be named
+     - Reorder unit tests random_order and random_order_slow_pop. SymbiYosys
+       reorder proof (pop_complete, bounded at 13 cycles).
    * - 13
      - A slow CPU packet whose parse ended early still sent header beats,
        which wrote the freed context of another packet.
      - High
      - Every header beat carries its source and sequence number, and a
        context accepts only beats of its owner.
-     - Test to be named
+     - Parser unit test late_beat.
    * - 14
      - After a key or hash change, entries live in both epochs gave false
        hits or misses.
@@ -126,21 +141,24 @@ a limit that was recorded rather than fixed.
        an exact entry of the stage is live in the shadow epoch or its
        insertion engine has work. Software narrows masks with modify
        commands first.
-     - Test to be named
+     - Configuration unit test exact_live_lock. Murphi model exact_move
+       (ShadowWriteRule counterexamples).
    * - 15
      - Round-robin service let CPU injection take the channels' line-rate
        slots.
      - Medium
      - The CPU queue is served only in the reserved slot or when neither
        channel head is ready.
-     - Test to be named
+     - Reorder unit tests cpu_starvation_rule and
+       fairness_and_one_in_sixteen.
    * - 16
      - The split between header and payload of a packet that fails its
        parse was undefined.
      - Medium
      - Any parse failure sets the parse end offset to zero and clears the
        PHV valid bits, so the packet leaves exactly as received.
-     - Test to be named
+     - Parser unit tests of failed parses (truncated, ipv4_ihl_low, depth)
+       check parse end 0 and a cleared PHV. Output unit test punt_drop.
    * - 17
      - Both channels of 64-byte frames with seven or more headers each
        (Ethernet, five MPLS labels, IPv4) need more than six transitions per
@@ -149,4 +167,4 @@ a limit that was recorded rather than fixed.
      - None. The traffic is held back at the front end, and the limit is
        recorded in the specification. Parsing several headers per
        transition is later work.
-     - Test to be named
+     - No test. The limit is stated in the specification.

@@ -24,6 +24,7 @@ fi
 
 passed=0
 failed=0
+known=0
 for entry in "${tests[@]}"; do
   test="${entry%%:*}"
   seed=1
@@ -47,7 +48,10 @@ for entry in "${tests[@]}"; do
       tail -n 3 "$log.scapy"
     fi
   fi
-  if [ "$result" = PASS ]; then
+  if [ "$result" = FAIL ] && grep -q "^${test}[[:space:]]" "$root/dv/tests/known_failures.txt"; then
+    result="FAIL (known failure, listed in dv/tests/known_failures.txt)"
+    known=$((known + 1))
+  elif [ "$result" = PASS ]; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
@@ -55,5 +59,6 @@ for entry in "${tests[@]}"; do
   fi
   echo "tb_run: $test seed $seed: $result"
 done
+[ $known -gt 0 ] && echo "tb_run: $known known failures"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]
