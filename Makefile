@@ -12,7 +12,7 @@ TOPS := ingress egress
 LINT_FLAGS := --lint-only -Wall $(DTX_ROOT)/rtl/lint/verilator.vlt
 UNIT_TESTS := frontend parser reorder config hash exact ternary lpm stateful stage deparser output
 
-.PHONY: all lint test unit top top-full elab $(addprefix elab-,$(TOPS)) model formal mutants clean
+.PHONY: all lint test unit top top-full elab elab-ingress elab-egress model formal mutants clean
 
 all: lint test elab
 
@@ -48,10 +48,13 @@ mutants:
 	@python3 scripts/run_mutants.py --jobs $(shell nproc)
 
 # Elaborate every build in Yosys and check the netlist
-elab: $(addprefix elab-,$(TOPS))
+elab: elab-ingress elab-egress
 
-elab-%:
-	@bash scripts/elab.sh $*
+elab-ingress:
+	@bash scripts/elab.sh ingress
+
+elab-egress:
+	@bash scripts/elab.sh egress
 
 # SymbiYosys proofs and their simulations
 formal:

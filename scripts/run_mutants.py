@@ -27,7 +27,7 @@ def run_row(row, root, build, timeout):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for folder in ("rtl", "dv"):
+    for folder in ("rtl", "dv", "formal"):
         shutil.copytree(pathlib.Path(root) / folder, copy / folder)
 
     # Apply the fault to the copy only
