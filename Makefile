@@ -12,7 +12,8 @@ TOPS := ingress egress
 LINT_FLAGS := --lint-only -Wall $(DTX_ROOT)/rtl/lint/verilator.vlt
 UNIT_TESTS := frontend parser reorder config hash exact ternary lpm stateful stage deparser output
 
-.PHONY: all lint test unit top top-full elab elab-ingress elab-egress model formal mutants clean
+.PHONY: all lint test unit top top-full elab elab-ingress elab-egress model formal mutants synth clean
+SYN_BLOCKS := stage deparser output parser
 
 all: lint test elab
 
@@ -59,6 +60,21 @@ elab-egress:
 # SymbiYosys proofs and their simulations
 formal:
 	@BUILD_DIR=$(BUILD)/formal bash formal/run.sh
+
+# Synthesize and time each block on ASAP7 at 320 MHz, outside CI
+synth: $(addprefix synth-,$(SYN_BLOCKS))
+
+synth-stage:
+	BUILD_DIR=$(BUILD)/syn bash syn/run.sh stage
+
+synth-deparser:
+	BUILD_DIR=$(BUILD)/syn bash syn/run.sh deparser
+
+synth-output:
+	BUILD_DIR=$(BUILD)/syn bash syn/run.sh output
+
+synth-parser:
+	BUILD_DIR=$(BUILD)/syn bash syn/run.sh parser
 
 # Protocol models, outside CI
 model:
