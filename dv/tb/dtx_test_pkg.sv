@@ -579,6 +579,11 @@ package dtx_test_pkg;
       control.check_counters();
     endtask
 
+    // Test groups, each in its own file
+    `include "dtx_tests_ingress.svh"
+    `include "dtx_tests_egress.svh"
+    `include "dtx_tests_hitless.svh"
+
     task run();
       string dump_path;
       int dump_limit;
@@ -623,7 +628,13 @@ package dtx_test_pkg;
         "insert_stream": test_insert_stream();
         "cpu_slow": test_cpu_slow();
         "random_traffic": test_random_traffic();
-        default: dtx_report::error($sformatf("unknown test %s", test));
+        default: begin
+          bit found;
+          run_ingress_test(test, found);
+          if (!found) run_egress_test(test, found);
+          if (!found) run_hitless_test(test, found);
+          if (!found) dtx_report::error($sformatf("unknown test %s", test));
+        end
       endcase
       finish();
     endtask

@@ -1,0 +1,8 @@
+// Egress top-level tests
+
+    task run_egress_test(string name, output bit found);
+      found = 1'b1;
+      case (name)
+        default: found = 1'b0;
+      endcase
+    endtask
