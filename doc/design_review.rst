@@ -5,7 +5,9 @@ The architecture was reviewed before design work by working concrete cases
 through it against the requirements. Each row below is a fault shown by such
 a case, with the fix now in the design and the test or run that covers
 it. Rows 12 to 16 come from a second review of the fixed design. Row 17 is
-a limit that was recorded rather than fixed.
+a limit that was recorded rather than fixed. Rows 18 to 22 come from a
+review of the later change that shares the spare pipe slots among tokens,
+CPU packets and maintenance, and returns stash entries to the ways.
 
 .. list-table::
    :header-rows: 1
@@ -35,8 +37,8 @@ a limit that was recorded rather than fixed.
      - 24 contexts, separate from the 12 loop slots, and a loop slot held
        only during transitions. Reorder queues of 32 entries.
      - Top-level tests line_rate_64 and tunnel_rate_64 (no stall beyond
-       pacing). Parser unit test throughput. The case of a deep packet
-       followed by a burst of 64-byte packets has no test yet.
+       pacing). Parser unit test throughput. Top-level deep_then_burst (a
+       deep packet followed by a burst of 64-byte packets on one channel).
    * - 3
      - An IPv6 header needs 40 bytes but a transition extracted at most 32,
        and IPv4 with IHL 6 lost its option bytes.
@@ -53,17 +55,16 @@ a limit that was recorded rather than fixed.
      - High
      - Exact and ternary entries carry an epoch mask. New entries go in for
        the shadow epoch, and old ones are deleted after release.
-     - Exact unit test of epoch masks. Murphi model exact_move. A key-layout
-       change of a populated table under full traffic has no top-level test
-       yet.
+     - Exact unit test of epoch masks. Murphi model exact_move. Top-level
+       key_layout_change.
    * - 5
      - Inserts streamed faster than the insertion engine completes them
        under full traffic lost a command. Read tokens could leave the pipe
        with no room for their data.
      - High
-     - Command credits per stage and reserved response entries.
-       Maintenance requests come first in the reserved slot. A command takes
-       effect at completion and returns a tagged status.
+     - Command credits per stage and reserved response entries. A command
+       takes effect at completion and returns a tagged status. Maintenance
+       first took precedence in the reserved slot, which row 19 replaces.
      - Configuration unit tests token_credits and read_token_burst. Exact
        unit tests of streamed commands. Top-level insert_stream, whose
        AXI4-Lite pace may not exceed the completion rate.
@@ -168,3 +169,63 @@ a limit that was recorded rather than fixed.
        recorded in the specification. Parsing several headers per
        transition is later work.
      - No test. The limit is stated in the specification.
+   * - 18
+     - A table near 92% full with a full stash. Every delete started full
+       four-move searches for all 8 stash entries, about 968 slots per
+       delete or 13,800 cycles on spare slots alone, so 5,000 deletes took
+       about 69 M cycles and queued commands waited behind them.
+     - High
+     - Each stash entry keeps its four bucket indices. A freed bucket is
+       compared with them in one cycle, and a matching entry returns with
+       one copy write. Full searches for stash entries run only while the
+       command queue is empty, and a new command abandons one before its
+       first write.
+     - Exact unit tests of stash return, written with the insertion engine.
+       Top-level hitless_update.
+   * - 19
+     - Maintenance came first in the reserved slot, and an engine has work
+       for most of a churn, so tokens and CPU packets starved. Separate 1 in
+       16 guarantees per class instead would leave packets 14/16 x 320 =
+       280 M slots/s against 297.6 M at 64 bytes.
+     - High
+     - One guaranteed slot in 16 and every slot that no channel head takes
+       are shared by the waiting side classes (CPU, tokens, maintenance) in
+       one round-robin order. Packets keep 300 M slots/s, and no waiting
+       class goes more than 48 cycles without a slot, which an assertion
+       in the arbiter checks.
+     - Reorder unit tests side_classes_saturated and
+       spare_slots_against_reference. Top-level spare_slots_64 and
+       spare_slots_65.
+   * - 20
+     - A delete for stage 2 followed in the next slot by a read token of
+       stage 2's way 0. The engine read all four ways in the token's slot,
+       so way 0 got two requests and the token read the wrong row, or the
+       engine reported NOT_FOUND. The same collision on a move's copy write
+       dropped the copy and lost the key.
+     - High
+     - The engine uses only slots that carry neither a packet nor a token
+       for its own stage's exact table.
+     - Top-level exact_token_order. Exact unit tests of read tokens beside
+       running commands.
+   * - 21
+     - New-epoch ternary entries for stage 2 were queued behind stage 2's
+       busy engine, and the commit after them flipped at once. The first
+       new-epoch packet reached stage 2 before its entries and missed a key
+       present before and after the change.
+     - Medium
+     - A commit is a barrier in the token queue. It takes effect once every
+       earlier token has issued and every earlier exact command has
+       completed, and ``COMMIT_STATUS.PENDING`` reads 1 until then. A token
+       that waits for one stage's credit no longer holds back tokens of
+       other stages.
+     - Configuration unit tests commit_barrier, commit_pending_rules and
+       tokens_pass_blocked_stage. Top-level commit_barrier.
+   * - 22
+     - A key-layout change of an exact table with 5,000 keys needs 10,000
+       entries side by side against 8,192 ways and 8 stash places, so about
+       2,600 inserts failed and those keys missed after the commit.
+     - Medium
+     - The specification limits a key-layout change to a table at most
+       about 45% full.
+     - Top-level key_layout_change under the limit, and above it expecting
+       FULL statuses.

@@ -706,6 +706,17 @@ bits 511 to 0, word 0 holding bits 31 to 0), its address to ``TOKEN_ADDR``,
 then its stage, operation and tag to ``TOKEN_CMD``. Operation code 15 is
 refused.
 
+Tokens of one stage reach the pipe in the order in which you queue them. A
+token of another stage can pass a token that waits for its stage's command
+credit or for a response entry (doc/registers.rst, Tokens and responses). A
+commit is a barrier in this order. Tokens queued before an accepted
+``COMMIT`` write reach the pipe, and their exact commands complete, before
+the commit takes effect, and tokens queued after it reach the pipe only
+after it has taken effect. A ``COMMIT`` write that returns OKAY has been
+accepted but may still be pending. You read ``COMMIT_STATUS`` until bit 4
+(PENDING) is 0 before you rely on the new epoch, and you pop responses while
+you wait.
+
 .. list-table:: Token operations
    :header-rows: 1
    :widths: 8 22 35 35
@@ -973,12 +984,25 @@ Requests that meet
      - As the Counters rule of doc/registers.rst. No partly updated value is
        returned.
    * - A commit while a packet start is admitted.
-     - A packet admitted while the ``COMMIT`` write is in progress (from its
-       acceptance to its response) may carry either epoch. Every later
-       packet carries the new epoch.
-   * - A commit while the shadow bank drains, or while a hash constant
-       engine is busy.
+     - A packet admitted from the acceptance of the ``COMMIT`` write until
+       the commit has taken effect may carry either epoch. The commit has
+       taken effect by the write's response when PENDING was never set, and
+       otherwise by the response of the first ``COMMIT_STATUS`` read that
+       returns PENDING 0. Every later packet carries the new epoch, and
+       every packet admitted before the acceptance carries the old one.
+   * - A commit while the shadow bank drains, while a hash constant engine
+       is busy, or while an earlier commit is pending.
      - SLVERR. The epoch does not change.
+   * - Table tokens queued for a stage whose insertion engine is busy, then
+       a commit.
+     - The commit stays pending until the tokens have issued and the
+       stage's earlier commands have completed. Every packet of the new
+       epoch sees every one of those changes.
+   * - Two tokens of different stages, the older waiting for a command
+       credit or a response entry.
+     - The younger may reach the pipe first. Tokens of one stage keep
+       their queue order, so a read token and a command of one stage never
+       pass each other.
    * - A ``CFG_WRITE`` to the active bank, or to the shadow bank while it
        drains.
      - SLVERR, and nothing is written.

@@ -105,7 +105,7 @@ Bits not listed read as zero and are ignored on writes.
      - INIT_DONE, every unit has finished clearing its memories.
    * - STATUS
      - 1
-     - COMMITTED, a commit has been accepted since reset.
+     - COMMITTED, a commit has taken effect since reset.
    * - STATUS
      - 2
      - TOKEN_FULL, the token queue holds 16 tokens.
@@ -114,7 +114,7 @@ Bits not listed read as zero and are ignored on writes.
      - RESP_VALID, the response buffer is not empty.
    * - COMMIT
      - 31:0
-     - Any write requests a commit.
+     - Any write requests a commit (see Commit).
    * - COMMIT_STATUS
      - 0
      - ACTIVE_EPOCH, the bank used by packets admitted from now on.
@@ -129,6 +129,10 @@ Bits not listed read as zero and are ignored on writes.
    * - COMMIT_STATUS
      - 3
      - DONE_ONCE, same as ``STATUS.COMMITTED``.
+   * - COMMIT_STATUS
+     - 4
+     - PENDING, an accepted commit waits for the tokens and exact commands
+       queued before it. ACTIVE_EPOCH still shows the old epoch.
    * - INFLIGHT0, INFLIGHT1
      - 15:0
      - Packets of epoch 0 or 1 admitted and not yet out of the deparser.
@@ -251,6 +255,7 @@ these holds:
 
 * the bank is the active epoch,
 * the shadow bank is draining (``COMMIT_STATUS.DRAINING``),
+* a commit is pending (``COMMIT_STATUS.PENDING``),
 * the target code is not in the table, the stage is not below the number
   of stages for a staged target, or the index is out of range,
 * the target is ``CFG_HASH``, or ``CFG_XBAR`` with index 0 or 1 (the exact
@@ -261,17 +266,38 @@ these holds:
 Commit
 ------
 
-A write to ``COMMIT`` flips the active epoch. Every packet whose start is
-admitted after the write executes uses the new bank. The commit is refused
-with SLVERR while the shadow bank is draining or while the engine is busy
-(``COMMIT_STATUS`` bits 1 and 2). Note that a commit written right after a
+A write to ``COMMIT`` requests a commit. It is refused with SLVERR, and
+nothing changes, when ``COMMIT_STATUS`` shows DRAINING, ENGINE_BUSY or
+PENDING as the write executes. Note that a commit written right after a
 ``CFG_HASH`` write is refused even before the stage reports busy, because
 the unit counts the engine as busy for eight cycles after every accepted
-hash write. Poll ``COMMIT_STATUS`` until bits 1 and 2 are clear, then commit.
+hash write.
 
-The first accepted commit sets ``STATUS.COMMITTED``. Because neither bank
-holds a program after reset, you write the shadow bank (bank 1 after reset)
-and commit before you set ``CONTROL.ENABLE``.
+An accepted commit takes effect once every token queued before it has
+issued and every exact command issued before it has completed. It then
+flips ``ACTIVE_EPOCH``, clears PENDING and sets DRAINING for the old bank.
+While PENDING is set, ``CFG_WRITE`` is refused with SLVERR, and tokens
+queued after the commit wait behind it. When the queue holds no token and no
+command is outstanding, the commit takes effect as the write executes and
+PENDING is never set.
+
+You commit in these steps:
+
+#. Poll ``COMMIT_STATUS`` until bits 1 (DRAINING) and 2 (ENGINE_BUSY) are
+   clear.
+#. Write ``COMMIT``. An OKAY response means that the commit was accepted,
+   not that it has taken effect.
+#. Poll ``COMMIT_STATUS`` until bit 4 (PENDING) reads 0. Every packet whose
+   start is admitted after the read that returns 0 uses the new bank, and
+   the same read shows the new ``ACTIVE_EPOCH``.
+
+Pop responses while you poll. A stage completes its next exact command only
+after the status of the previous one has left the stage, so a full response
+buffer that is never emptied keeps the commit pending.
+
+The first commit that takes effect sets ``STATUS.COMMITTED``. Because
+neither bank holds a program after reset, you write the shadow bank (bank 1
+after reset) and commit before you set ``CONTROL.ENABLE``.
 
 Tokens and responses
 --------------------
@@ -287,8 +313,11 @@ ended. An insert, delete or modify command leaves only when its stage has
 one of its eight command credits free. The credit returns when the stage
 completes the command. A read token leaves only when an entry of the
 16-entry response buffer can be reserved for it, because read data leaving
-the pipe cannot be held back. Other tokens leave without a condition. A
-token that waits for room holds back every token behind it.
+the pipe cannot be held back. Other tokens leave without a condition.
+Tokens of one stage leave in queue order, and a token that waits for room
+holds back only the later tokens of its own stage. Tokens of other stages
+pass it, the oldest first. Tokens queued after a pending commit leave only
+after the commit has taken effect.
 
 The response buffer holds command statuses from the stages and read
 results from the pipe, in order of arrival. ``RESP_STATUS`` and
@@ -321,6 +350,16 @@ Requests that meet
        sampled the old epoch reach the counters.
    * - ``COMMIT`` after a ``CFG_HASH`` write, before the stage reports busy
      - SLVERR.
+   * - ``COMMIT`` while a commit is pending
+     - SLVERR. The pending commit is unchanged.
+   * - ``COMMIT`` behind queued tokens for a stage whose engine is busy
+     - OKAY, and PENDING reads 1 until those tokens have issued and the
+       stage has completed every command issued before the commit.
+   * - ``CFG_WRITE`` while a commit is pending
+     - SLVERR, nothing is written.
+   * - ``TOKEN_CMD`` while a commit is pending
+     - Queued if there is room. The token issues after the commit has taken
+       effect.
    * - ``CFG_WRITE`` to the active bank, or to the shadow bank while it drains
      - SLVERR, nothing is written.
    * - ``CFG_WRITE`` while the token queue is full

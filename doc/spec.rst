@@ -212,18 +212,30 @@ packet's PHV and metadata, a configuration token, or nothing. A slot never
 waits once it has entered the pipe, and no stage has a stall input.
 
 Candidates are the heads of the three reorder queues (channel 0, channel 1,
-CPU), the head of the token queue, and the maintenance requests of the
-stages' insertion engines. Every 16th cycle is a reserved slot. It goes to
-the first of these that waits:
+CPU), the token offered by the configuration unit, and the maintenance
+requests of the stages' insertion engines. The two channel heads are served
+round robin and take every slot except those given to the side classes
+below.
 
-#. a maintenance request, which is given an empty slot,
-#. a token,
-#. the CPU queue head.
+The CPU queue, the token queue and maintenance are the three side classes.
+The CPU class waits while the CPU head is valid, the token class while a
+token is offered, and the maintenance class while any stage raises a
+maintenance request. The side classes share these slots:
 
-When none of them waits, the reserved slot goes to the channels. In every
-other cycle the two channel heads are served round robin, and the CPU head
-is served only when neither channel head is ready. CPU injection therefore
-never takes a channel's line-rate slot.
+* every 16th cycle (the reserved slot), when at least one of them waits,
+* every cycle in which neither channel head is ready.
+
+Both kinds of slot go to the waiting side classes in one round-robin order
+(CPU, token, maintenance), starting after the class that was served last.
+A maintenance grant is an empty slot, which every insertion engine can use.
+When no side class waits, the reserved slot goes to the channels, and when
+nothing waits at all the slot is empty.
+
+With both channels saturated and every side class waiting, the channels
+keep 15 slots in 16 (300 M slots per second) and each side class gets one
+slot in 48. A side class that waits for 48 consecutive cycles is served in
+one of them. CPU injection takes a slot from a ready channel head only in
+the reserved slot, so it never takes a channel's line-rate slot.
 
 Each packet carries its source, a 16-bit sequence number of its source and a
 one-bit epoch, all given at admission. The reorder queue of a source holds
@@ -1182,8 +1194,9 @@ configuration, the instruction memories, the table configuration, the emit
 program, the checksum configuration, the first table and the header growth
 are double-banked. Each packet uses the bank of its own epoch in every unit.
 You write only the shadow bank, through the staging words and
-``CFG_WRITE`` (doc/registers.rst). A write to the active bank, or to the
-shadow bank while it drains, returns SLVERR and is dropped.
+``CFG_WRITE`` (doc/registers.rst). A write to the active bank, to the
+shadow bank while it drains, or to any bank while a commit is pending,
+returns SLVERR and is dropped.
 
 The tables (exact, ternary, LPM, stateful arrays, counters and meters) have
 one copy shared by both epochs and change only through tokens.
@@ -1192,25 +1205,56 @@ Commit and release
 ~~~~~~~~~~~~~~~~~~
 
 A commit flips the active epoch. Every packet whose start is admitted after
-the commit executes uses the new bank, on all sources at once. A counter per
-epoch adds one at each admission and subtracts one when the packet leaves
-the deparser, which is the last unit that reads banked state. The old bank
-is released, and becomes writable as the shadow bank, when its counter is
-zero. A commit is refused with SLVERR while the shadow bank is draining or a
-hash constant engine is busy. The first accepted commit also enables
-admission. Because every banked lookup uses the packet's own epoch, a packet
+the commit takes effect uses the new bank, on all sources at once. A counter
+per epoch adds one at each admission and subtracts one when the packet
+leaves the deparser, which is the last unit that reads banked state. The old
+bank is released, and becomes writable as the shadow bank, when its counter
+is zero. Because every banked lookup uses the packet's own epoch, a packet
 sees exactly one program even when a commit falls while an engine works on a
 deep packet.
+
+A write to ``COMMIT`` requests a commit. The request is checked when the
+write executes, and it is refused with SLVERR, changing nothing, when any of
+these holds:
+
+* the shadow bank is draining (``COMMIT_STATUS.DRAINING``),
+* a hash constant engine is busy (``COMMIT_STATUS.ENGINE_BUSY``),
+* an earlier commit is still pending (``COMMIT_STATUS.PENDING``).
+
+An accepted commit is a barrier in the token queue. It takes effect in the
+first cycle in which every token queued before the ``COMMIT`` write has
+issued into the pipe and every exact command issued before it has
+completed, which is when its stage returns the command credit. Until then
+``COMMIT_STATUS.PENDING`` reads 1, tokens queued after the commit wait
+behind it, and every ``CFG_WRITE`` is refused with SLVERR to keep the bank
+that is about to become active unchanged. When no token is queued and no
+command is outstanding, the commit takes effect in the cycle in which the
+write executes, and ``PENDING`` is never seen set.
+
+The draining and busy conditions are checked only at the write. Neither can
+arise while a commit is pending, because the shadow bank admits no packet
+and no ``CFG_WRITE`` can start a hash constant engine, so an accepted commit
+always takes effect once its barrier clears. A token write lands at its
+memory's fixed position as it passes, ahead of every packet admitted after
+the commit, and an exact command has completed. Every packet of the new
+epoch therefore sees every table change that software queued before the
+commit. The first commit that takes effect also enables admission.
 
 Tokens and responses
 ~~~~~~~~~~~~~~~~~~~~
 
 A token carries a stage, an operation, a tag, a 24-bit address and 512 bits
 of data. Software builds it in the staging words and ``TOKEN_ADDR`` and
-queues it by writing ``TOKEN_CMD``. The queue holds 16 tokens and issues
-them in order. The issue conditions, the response buffer and its registers
-are described in doc/registers.rst, and the address and data layouts in
-doc/interface.rst.
+queues it by writing ``TOKEN_CMD``. The queue holds 16 tokens. The issue
+conditions, the response buffer and its registers are described in
+doc/registers.rst, and the address and data layouts in doc/interface.rst.
+
+Tokens of one stage issue in queue order. Tokens of different stages are
+independent. A token that waits for its stage's command credit or for a
+response entry holds back only the later tokens of its own stage. Among the
+stages whose oldest token can issue, the token that was queued first is
+offered to the pipe entry. One token is offered at a time, and an offered
+token stays offered until the pipe entry takes it.
 
 A write token (ternary, LPM, register, counter, meter) changes its memory at
 the memory's fixed position as it passes, and returns nothing. A read token
