@@ -1358,6 +1358,10 @@ Limits
 * A parse makes at most 16 transitions and reads only the first 256 bytes.
 * An emitted header is at most 320 bytes.
 * A frame is at most 9,216 bytes.
+* A key-layout or hash change of a populated exact table holds old and new
+  entries side by side, so the table must be at most about 45% full (about
+  3,700 entries of 8,192 ways and 8 stash places). Inserts past that point
+  can fail with FULL.
 * The latency target holds for frames of up to 1,518 bytes.
 
 Recirculation, resubmission, several headers per transition, learning
