@@ -67,25 +67,36 @@ module tb_dtx_pipe_entry;
   endtask
 
   // Source behaviour per test, in percent
-  int offer_rate[NUM_SOURCES];
+  int offer_rate [NUM_SOURCES];
   int token_rate;
   int maint_rate;
+
+  // Side classes of the reference arbiter
+  localparam int unsigned NUM_SIDE = 3;
+  localparam int unsigned SIDE_CPU = 0;
+  localparam int unsigned SIDE_TOKEN = 1;
+  localparam int unsigned SIDE_MAINT = 2;
+  localparam int unsigned MAX_SIDE_WAIT = 48;
+
+  // Picks: 0 to 2 a source, then token, maintenance and empty
+  localparam int PICK_TOKEN = 3;
+  localparam int PICK_MAINT = 4;
+  localparam int PICK_EMPTY = 5;
 
   // Reference arbiter state, written from the arbitration rules
   int cycle;
   bit last_was_ch1;
+  int last_side;
   seq_t next_seq[NUM_SOURCES];
   int served[NUM_SOURCES];
   int tokens_served;
   int maint_slots;
   int empty_slots;
-  int token_wait;
-  int max_token_wait;
-  int cpu_wait;
-  int max_cpu_wait;
+  int side_wait[NUM_SIDE];
+  int max_side_wait[NUM_SIDE];
+  int side_served[NUM_SIDE];
   slot_t expected_slot;
   bit expected_known;
-  int stats_reserved_cpu;
   int taken;
 
   task automatic reset_all();
@@ -97,19 +108,20 @@ module tb_dtx_pipe_entry;
     repeat (3) @(negedge clk);
     cycle = 0;
     last_was_ch1 = 1;
+    last_side = SIDE_MAINT;
     for (int s = 0; s < NUM_SOURCES; s++) begin
       next_seq[s] = '0;
       served[s]   = 0;
     end
+    for (int c = 0; c < NUM_SIDE; c++) begin
+      side_wait[c] = 0;
+      max_side_wait[c] = 0;
+      side_served[c] = 0;
+    end
     tokens_served = 0;
     maint_slots = 0;
     empty_slots = 0;
-    token_wait = 0;
-    max_token_wait = 0;
-    cpu_wait = 0;
-    max_cpu_wait = 0;
     expected_known = 0;
-    stats_reserved_cpu = 0;
     taken = -1;
     rst_n = 1'b1;
   endtask
@@ -133,7 +145,10 @@ module tb_dtx_pipe_entry;
   task automatic run(input int cycles);
     for (int c = 0; c < cycles; c++) begin
       bit reserved;
-      int expected_pick;  // 0..2 source, 3 token, 4 empty
+      bit side_slot;
+      bit waiting[NUM_SIDE];
+      int expected_pick;
+      int side_pick;
       bit [NUM_SOURCES-1:0] expected_pop;
 
       // Check the slot formed in the previous cycle
@@ -153,7 +168,7 @@ module tb_dtx_pipe_entry;
 
       // Retire what was taken at the last clock edge
       if (taken >= 0 && taken < NUM_SOURCES) head_valid[taken] = 1'b0;
-      if (taken == 3) token_valid = 1'b0;
+      if (taken == PICK_TOKEN) token_valid = 1'b0;
       taken = -1;
 
       // Offer heads, keeping an offered head until it is taken
@@ -176,26 +191,35 @@ module tb_dtx_pipe_entry;
 
       // Reference choice
       reserved = (cycle % PERIOD) == PERIOD - 1;
-      if (reserved && maint_req != '0) begin
-        expected_pick = 4;
-      end else if (reserved && token_valid) begin
-        expected_pick = 3;
-      end else if (reserved && head_valid[SRC_CPU]) begin
-        expected_pick = SRC_CPU;
+      waiting[SIDE_CPU] = head_valid[SRC_CPU];
+      waiting[SIDE_TOKEN] = token_valid;
+      waiting[SIDE_MAINT] = (maint_req != '0);
+      side_slot = (waiting[0] || waiting[1] || waiting[2]) &&
+          (reserved || (!head_valid[SRC_CH0] && !head_valid[SRC_CH1]));
+      side_pick = -1;
+      if (side_slot) begin
+        for (int k = 1; k <= NUM_SIDE; k++) begin
+          if (side_pick < 0 && waiting[(last_side+k)%NUM_SIDE])
+            side_pick = (last_side + k) % NUM_SIDE;
+        end
+        last_side = side_pick;
+        case (side_pick)
+          SIDE_CPU: expected_pick = SRC_CPU;
+          SIDE_TOKEN: expected_pick = PICK_TOKEN;
+          default: expected_pick = PICK_MAINT;
+        endcase
       end else if (head_valid[SRC_CH0] && head_valid[SRC_CH1]) begin
         expected_pick = last_was_ch1 ? SRC_CH0 : SRC_CH1;
       end else if (head_valid[SRC_CH0]) begin
         expected_pick = SRC_CH0;
       end else if (head_valid[SRC_CH1]) begin
         expected_pick = SRC_CH1;
-      end else if (head_valid[SRC_CPU]) begin
-        expected_pick = SRC_CPU;
       end else begin
-        expected_pick = 4;
+        expected_pick = PICK_EMPTY;
       end
       expected_pop = '0;
       if (expected_pick < NUM_SOURCES) expected_pop[expected_pick] = 1'b1;
-      check(head_pop == expected_pop && token_pop == (expected_pick == 3), $sformatf(
+      check(head_pop == expected_pop && token_pop == (expected_pick == PICK_TOKEN), $sformatf(
             "cycle %0d pops %b token %0d, expected pick %0d",
             cycle,
             head_pop,
@@ -210,22 +234,27 @@ module tb_dtx_pipe_entry;
         expected_slot = head[expected_pick];
         expected_slot.meta.timestamp = 32'(cycle);
         expected_slot.meta.next_table = bank_regs[head[expected_pick].meta.flags.epoch].first_table;
-      end else if (expected_pick == 3) begin
+      end else if (expected_pick == PICK_TOKEN) begin
         expected_slot.kind  = SLOT_TOKEN;
         expected_slot.token = token;
       end
       expected_known = 1;
 
-      // Statistics and waits
-      if (token_valid && expected_pick != 3) token_wait++;
-      else token_wait = 0;
-      if (token_wait > max_token_wait) max_token_wait = token_wait;
-      if (head_valid[SRC_CPU] && expected_pick != SRC_CPU) cpu_wait++;
-      else cpu_wait = 0;
-      if (cpu_wait > max_cpu_wait) max_cpu_wait = cpu_wait;
-      if (reserved && maint_req != '0) maint_slots++;
-      if (expected_pick == 4) empty_slots++;
-      if (expected_pick == SRC_CPU && reserved) stats_reserved_cpu++;
+      // Longest wait of each side class, in cycles waited before its slot
+      for (int k = 0; k < NUM_SIDE; k++) begin
+        if (waiting[k] && side_pick == k) begin
+          side_served[k]++;
+          if (side_wait[k] > max_side_wait[k]) max_side_wait[k] = side_wait[k];
+          side_wait[k] = 0;
+        end else if (waiting[k]) begin
+          side_wait[k]++;
+          if (side_wait[k] > max_side_wait[k]) max_side_wait[k] = side_wait[k];
+        end else begin
+          side_wait[k] = 0;
+        end
+      end
+      if (expected_pick == PICK_MAINT) maint_slots++;
+      if (expected_pick == PICK_MAINT || expected_pick == PICK_EMPTY) empty_slots++;
 
       // Retire what was taken
       if (expected_pick == SRC_CH0) last_was_ch1 = 0;
@@ -234,7 +263,7 @@ module tb_dtx_pipe_entry;
         served[expected_pick]++;
         next_seq[expected_pick]++;
       end
-      if (expected_pick == 3) tokens_served++;
+      if (expected_pick == PICK_TOKEN) tokens_served++;
       taken = expected_pick;
       @(negedge clk);
       cycle++;
@@ -250,18 +279,36 @@ module tb_dtx_pipe_entry;
     maint_rate = maint;
   endtask
 
+  function automatic string wait_summary();
+    return $sformatf(
+        "longest wait CPU %0d, token %0d, maintenance %0d cycles",
+        max_side_wait[SIDE_CPU],
+        max_side_wait[SIDE_TOKEN],
+        max_side_wait[SIDE_MAINT]
+    );
+  endfunction
+
+  task automatic check_wait_bound();
+    for (int k = 0; k < NUM_SIDE; k++) begin
+      check(max_side_wait[k] < MAX_SIDE_WAIT, $sformatf(
+            "side class %0d waited %0d cycles", k, max_side_wait[k]));
+    end
+  endtask
+
   task automatic test_random();
-    begin_test("random_against_reference");
+    begin_test("spare_slots_against_reference");
     reset_all();
     bank_regs[0].first_table = 8'h10;
     bank_regs[1].first_table = 8'h21;
-    for (int phase = 0; phase < 8; phase++) begin
-      set_rates($urandom_range(100), $urandom_range(100), $urandom_range(100), $urandom_range(30),
-                $urandom_range(20));
+    for (int phase = 0; phase < 12; phase++) begin
+      set_rates($urandom_range(100), $urandom_range(100), $urandom_range(100), $urandom_range(100),
+                $urandom_range(100));
       run(1000);
     end
-    $display("    served %0d/%0d/%0d packets, %0d tokens, %0d empty", served[0], served[1],
-             served[2], tokens_served, empty_slots);
+    check_wait_bound();
+    $display("    served %0d/%0d/%0d packets, %0d tokens, %0d maintenance, %0d empty", served[0],
+             served[1], served[2], tokens_served, maint_slots, empty_slots);
+    $display("    %s", wait_summary());
     end_test();
   endtask
 
@@ -274,7 +321,8 @@ module tb_dtx_pipe_entry;
     check(served[SRC_CPU] == 100, $sformatf("CPU got %0d of 1600 slots", served[SRC_CPU]));
     check(served[SRC_CH0] == 750 && served[SRC_CH1] == 750, $sformatf(
           "channels got %0d and %0d", served[SRC_CH0], served[SRC_CH1]));
-    check(max_cpu_wait <= PERIOD - 1, $sformatf("CPU waited %0d cycles", max_cpu_wait));
+    check(max_side_wait[SIDE_CPU] <= PERIOD - 1, $sformatf(
+          "CPU waited %0d cycles", max_side_wait[SIDE_CPU]));
     // One channel saturated, the other idle
     reset_all();
     set_rates(100, 0, 100, 0, 0);
@@ -284,26 +332,71 @@ module tb_dtx_pipe_entry;
     end_test();
   endtask
 
-  // Tokens and maintenance take the reserved slot ahead of the CPU
-  task automatic test_reserved_priority();
-    begin_test("reserved_slot_priority");
+  // Every side class waits while both channel heads are always ready
+  task automatic test_side_saturated();
+    int slots;
+    begin_test("side_classes_saturated");
     reset_all();
-    set_rates(100, 100, 100, 100, 0);
-    run(1600);
-    check(tokens_served == 100 && served[SRC_CPU] == 0, $sformatf(
-          "tokens %0d, CPU %0d", tokens_served, served[SRC_CPU]));
-    check(max_token_wait <= PERIOD - 1, $sformatf("token waited %0d cycles", max_token_wait));
+    set_rates(100, 100, 100, 100, 100);
+    slots = 4800;
+    run(slots);
+    $display(
+        "    channels %0d and %0d of %0d slots (%0d.%02d%%), CPU %0d, token %0d, maintenance %0d",
+        served[SRC_CH0], served[SRC_CH1], slots, 100 * (served[SRC_CH0] + served[SRC_CH1]) / slots,
+        (10000 * (served[SRC_CH0] + served[SRC_CH1]) / slots) % 100, served[SRC_CPU],
+        tokens_served, maint_slots);
+    $display("    %s", wait_summary());
+    check(served[SRC_CH0] + served[SRC_CH1] == slots * 15 / 16, "channels keep 15 slots in 16");
+    check(served[SRC_CH0] == served[SRC_CH1], "channels share evenly");
+    check(served[SRC_CPU] == slots / 48 && tokens_served == slots / 48 && maint_slots == slots / 48,
+          "each side class gets one slot in 48");
+    check_wait_bound();
+
+    // Tokens and maintenance only: they alternate in the reserved slot
     reset_all();
     set_rates(100, 100, 0, 100, 100);
     run(1600);
-    check(tokens_served == 0 && maint_slots == 100 && empty_slots == 100, $sformatf(
-          "maintenance %0d, empty %0d, tokens %0d", maint_slots, empty_slots, tokens_served));
-    // A waiting token is served within 16 cycles whatever the channels do
+    check(tokens_served == 50 && maint_slots == 50, $sformatf(
+          "tokens %0d, maintenance %0d", tokens_served, maint_slots));
+    check(max_side_wait[SIDE_TOKEN] < 2 * PERIOD, $sformatf(
+          "token waited %0d cycles", max_side_wait[SIDE_TOKEN]));
+
+    // A sparse token is served within 48 cycles whatever the others do
     reset_all();
-    set_rates(100, 100, 100, 5, 0);
-    run(4000);
-    check(max_token_wait <= PERIOD - 1 && tokens_served > 0, $sformatf(
-          "token waited %0d cycles, %0d served", max_token_wait, tokens_served));
+    set_rates(100, 100, 100, 5, 100);
+    run(8000);
+    $display("    sparse tokens: %0d served, %s", tokens_served, wait_summary());
+    check(tokens_served > 0, "no token served");
+    check_wait_bound();
+    end_test();
+  endtask
+
+  // Side classes rotate through the slots that no channel head takes
+  task automatic test_spare_rotation();
+    begin_test("spare_slots_rotate");
+    reset_all();
+    set_rates(0, 0, 100, 100, 100);
+    run(300);
+    check(served[SRC_CPU] == 100 && tokens_served == 100 && maint_slots == 100, $sformatf(
+          "idle channels: CPU %0d, token %0d, maintenance %0d of 300",
+          served[SRC_CPU],
+          tokens_served,
+          maint_slots
+          ));
+    check(
+        max_side_wait[SIDE_CPU] <= 2 && max_side_wait[SIDE_TOKEN] <= 2 &&
+              max_side_wait[SIDE_MAINT] <= 2,
+        wait_summary());
+    // Half-loaded channels leave spare slots that the side classes share
+    reset_all();
+    set_rates(40, 40, 100, 100, 100);
+    run(4800);
+    $display("    half load: channels %0d, CPU %0d, token %0d, maintenance %0d, %s",
+             served[SRC_CH0] + served[SRC_CH1], served[SRC_CPU], tokens_served, maint_slots,
+             wait_summary());
+    check(served[SRC_CPU] > 4800 / 48 && tokens_served > 4800 / 48 && maint_slots > 4800 / 48,
+          "side classes got spare slots");
+    check_wait_bound();
     end_test();
   endtask
 
@@ -314,7 +407,8 @@ module tb_dtx_pipe_entry;
     set_rates(60, 60, 100, 0, 0);
     run(3200);
     check(served[SRC_CPU] >= 200, $sformatf("CPU got %0d slots", served[SRC_CPU]));
-    check(max_cpu_wait <= PERIOD - 1, $sformatf("CPU waited %0d cycles", max_cpu_wait));
+    check(max_side_wait[SIDE_CPU] <= PERIOD - 1, $sformatf(
+          "CPU waited %0d cycles", max_side_wait[SIDE_CPU]));
     reset_all();
     set_rates(0, 0, 100, 0, 0);
     run(320);
@@ -326,7 +420,8 @@ module tb_dtx_pipe_entry;
     repeat (2) @(negedge clk);
     test_random();
     test_fairness();
-    test_reserved_priority();
+    test_side_saturated();
+    test_spare_rotation();
     test_cpu_starvation_rule();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pipe entry tests failed");
