@@ -69,6 +69,7 @@
 #define DTX_COMMIT_DRAINING_BIT       1u
 #define DTX_COMMIT_ENGINE_BUSY_BIT    2u
 #define DTX_COMMIT_DONE_ONCE_BIT      3u
+#define DTX_COMMIT_PENDING_BIT        4u
 
 /* BUILD */
 #define DTX_BUILD_STAGES_LSB          0u

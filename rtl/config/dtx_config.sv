@@ -232,6 +232,9 @@ module dtx_config
   logic [RESP_COUNT_W-1:0] resp_count;
   logic [RESP_COUNT_W-1:0] resp_reserved;
   logic [NUM_STAGES-1:0] commands_pending;
+  logic commit_accept;
+  logic commit_pending;
+  logic commit_fire;
 
   dtx_config_tokens #(
       .NUM_STAGES(NUM_STAGES)
@@ -249,6 +252,9 @@ module dtx_config
       .resp_count_o      (resp_count),
       .resp_reserved_o   (resp_reserved),
       .commands_pending_o(commands_pending),
+      .commit_request_i  (commit_accept),
+      .commit_pending_o  (commit_pending),
+      .commit_fire_o     (commit_fire),
       .token_valid_o     (token_valid_o),
       .token_o           (token_o),
       .token_pop_i       (token_pop_i),
@@ -332,7 +338,7 @@ module dtx_config
     end
   end
 
-  assign cfg_refused = (cfg_bank == active_q) || draining || !cfg_address_valid(
+  assign cfg_refused = (cfg_bank == active_q) || draining || commit_pending || !cfg_address_valid(
       cfg_target, cfg_stage, cfg_index
   ) || (cfg_exact_protected && cfg_stage_locked);
 
@@ -356,13 +362,12 @@ module dtx_config
   end
 
   // Accept or refuse the write
-  logic commit_accept;
   logic cfg_accept;
 
   always_comb begin
     write_error = !write_mapped;
     if (is_commit) begin
-      write_error = draining || engine_busy;
+      write_error = draining || engine_busy || commit_pending;
     end else if (is_cfg_write) begin
       write_error = cfg_refused;
     end else if (is_token_cmd) begin
@@ -432,7 +437,7 @@ module dtx_config
           end
         end
       end
-      if (commit_accept) begin
+      if (commit_fire) begin
         active_q <= shadow;
         committed_q <= 1'b1;
         drain_guard_q <= DRAIN_GUARD_CYCLES;
@@ -524,6 +529,7 @@ module dtx_config
         read_data[COMMIT_DRAINING_BIT]     = draining;
         read_data[COMMIT_ENGINE_BUSY_BIT]  = engine_busy;
         read_data[COMMIT_DONE_ONCE_BIT]    = committed_q;
+        read_data[COMMIT_PENDING_BIT]      = commit_pending;
       end
       REG_INFLIGHT0: read_data = 32'(inflight[0]);
       REG_INFLIGHT1: read_data = 32'(inflight[1]);
@@ -575,6 +581,8 @@ module dtx_config
   // Banked writes
   `DTX_ASSERT(cfg_write_shadow_a, cfg_write_o.valid |-> (cfg_write_o.bank != active_q))
   `DTX_ASSERT(commit_not_draining_a, commit_accept |-> !draining && !engine_busy)
+  `DTX_ASSERT(commit_fire_not_draining_a, commit_fire |-> !draining && !engine_busy)
+  `DTX_ASSERT(cfg_write_not_pending_a, cfg_accept |-> !commit_pending)
   `DTX_ASSERT(admit_enable_committed_a, admit_enable_o |-> committed_q)
   `DTX_ASSERT_KNOWN(cfg_write_valid_known_a, cfg_write_o.valid)
   `DTX_ASSERT(resp_head_valid_a, resp_valid |-> resp_head.valid)

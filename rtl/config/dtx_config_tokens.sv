@@ -23,6 +23,9 @@ module dtx_config_tokens
     output logic      [ RESP_COUNT_W-1:0] resp_count_o,
     output logic      [ RESP_COUNT_W-1:0] resp_reserved_o,
     output logic      [   NUM_STAGES-1:0] commands_pending_o,
+    input  logic                          commit_request_i,
+    output logic                          commit_pending_o,
+    output logic                          commit_fire_o,
     // Pipe side
     output logic                          token_valid_o,
     output token_t                        token_o,
@@ -36,54 +39,83 @@ module dtx_config_tokens
   localparam int unsigned CREDIT_W = $clog2(EXACT_CMD_DEPTH + 1);
   localparam int unsigned STAGE_INDEX_W = (NUM_STAGES > 1) ? $clog2(NUM_STAGES) : 1;
   localparam int unsigned TOTAL_W = RESP_COUNT_W + 2;
+  localparam int unsigned ENTRY_W = $clog2(TOKEN_QUEUE_DEPTH);
 
-  // Token queue
-  logic   token_empty;
-  logic   token_full;
-  token_t token_head;
+  // Two spare bits keep every queued token and the barrier within half the sequence range
+  localparam int unsigned SEQ_W = ENTRY_W + 2;
 
-  dtx_fifo #(
-      .WIDTH($bits(token_t)),
-      .DEPTH(TOKEN_QUEUE_DEPTH)
-  ) u_token_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (push_i),
-      .data_i (push_token_i),
-      .pop_i  (token_pop_i),
-      .data_o (token_head),
-      .empty_o(token_empty),
-      .full_o (token_full),
-      .count_o(token_count_o)
-  );
+  typedef logic [ENTRY_W-1:0] entry_t;
+  typedef logic [SEQ_W-1:0] token_seq_t;
 
-  assign full_o  = token_full;
-  assign token_o = token_head;
+  // Tell whether sequence a was queued before sequence b
+  function automatic logic seq_before(token_seq_t a, token_seq_t b);
+    token_seq_t difference;
+    difference = a - b;
+    return difference[SEQ_W-1];
+  endfunction
 
-  // Classify the head
-  logic head_command;
-  logic head_read;
+  // Token entries, linked into one list per stage
+  token_t entry_token_q[TOKEN_QUEUE_DEPTH];
+  token_seq_t [TOKEN_QUEUE_DEPTH-1:0] entry_seq_q;
+  entry_t [TOKEN_QUEUE_DEPTH-1:0] entry_next_q;
+  logic [TOKEN_QUEUE_DEPTH-1:0] entry_free_q;
+  logic [TOKEN_COUNT_W-1:0] token_count_q;
+  token_seq_t next_seq_q;
+  entry_t [NUM_STAGES-1:0] stage_head_q;
+  entry_t [NUM_STAGES-1:0] stage_tail_q;
+  logic [NUM_STAGES-1:0][TOKEN_COUNT_W-1:0] stage_count_q;
 
-  assign head_command = token_is_command(token_head.op);
-  assign head_read = token_is_read(token_head.op);
+  logic token_full;
+
+  assign token_full = (token_count_q == TOKEN_COUNT_W'(TOKEN_QUEUE_DEPTH));
+  assign full_o = token_full;
+  assign token_count_o = token_count_q;
+
+  // Pick the lowest free entry for a push
+  entry_t alloc_entry;
+  logic   alloc_found;
+
+  always_comb begin
+    alloc_entry = '0;
+    alloc_found = 1'b0;
+    for (int e = 0; e < TOKEN_QUEUE_DEPTH; e++) begin
+      if (!alloc_found && entry_free_q[e]) begin
+        alloc_entry = entry_t'(e);
+        alloc_found = 1'b1;
+      end
+    end
+  end
+
+  // The offered token keeps its entry until the pipe takes it
+  logic   offer_valid_q;
+  entry_t offer_entry_q;
+  token_t offer_token;
+  logic   offer_command;
+  logic   offer_read;
+
+  assign offer_token = entry_token_q[offer_entry_q];
+  assign offer_command = token_is_command(offer_token.op);
+  assign offer_read = token_is_read(offer_token.op);
+  assign token_valid_o = offer_valid_q;
+  assign token_o = offer_token;
 
   // Command credits per stage
   logic [NUM_STAGES-1:0][CREDIT_W-1:0] credits_used_q;
   logic [NUM_STAGES-1:0] credit_free;
-  logic [NUM_STAGES-1:0] head_stage_hit;
-  logic head_credit_free;
 
   always_comb begin
-    head_credit_free = 1'b0;
     for (int s = 0; s < NUM_STAGES; s++) begin
       credit_free[s] = credits_used_q[s] < CREDIT_W'(EXACT_CMD_DEPTH);
-      head_stage_hit[s] = (token_head.stage == stage_t'(s));
-      if (head_stage_hit[s]) begin
-        head_credit_free = credit_free[s];
-      end
       commands_pending_o[s] = (credits_used_q[s] != '0);
     end
   end
+
+  // Commit barrier
+  logic commit_pending_q;
+  token_seq_t barrier_q;
+  token_seq_t barrier;
+
+  assign barrier = commit_pending_q ? barrier_q : next_seq_q;
 
   // Response buffer accounting
   logic [RESP_COUNT_W-1:0] resp_count;
@@ -100,23 +132,61 @@ module dtx_config_tokens
   assign occupancy = TOTAL_W'(resp_count) + TOTAL_W'(pipe_held_q) + TOTAL_W'(engine_held_q);
   assign read_room = (occupancy + TOTAL_W'(reserved_q)) < TOTAL_W'(RESPONSE_DEPTH);
 
-  // Offer the head only against room for it
-  logic head_room;
+  // Classify the head of each stage
+  logic [NUM_STAGES-1:0] stage_nonempty;
+  logic [NUM_STAGES-1:0] stage_head_command;
+  logic [NUM_STAGES-1:0] stage_head_read;
+  logic [NUM_STAGES-1:0] stage_head_earlier;
+  logic [NUM_STAGES-1:0] stage_ready;
+  token_seq_t [NUM_STAGES-1:0] stage_head_seq;
 
   always_comb begin
-    if (head_command) begin
-      head_room = head_credit_free;
-    end else if (head_read) begin
-      head_room = read_room;
-    end else begin
-      head_room = 1'b1;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      token_op_e op;
+      logic room;
+      op = entry_token_q[stage_head_q[s]].op;
+      stage_head_seq[s] = entry_seq_q[stage_head_q[s]];
+      stage_nonempty[s] = (stage_count_q[s] != '0);
+      stage_head_command[s] = token_is_command(op);
+      stage_head_read[s] = token_is_read(op);
+      stage_head_earlier[s] = seq_before(stage_head_seq[s], barrier);
+      if (stage_head_command[s]) begin
+        room = credit_free[s];
+      end else if (stage_head_read[s]) begin
+        room = read_room;
+      end else begin
+        room = 1'b1;
+      end
+      stage_ready[s] = stage_nonempty[s] && init_done_i && room &&
+          (!commit_pending_q || stage_head_earlier[s]);
     end
   end
 
-  assign token_valid_o = !token_empty && init_done_i && head_room;
+  // Offer the oldest ready head, one token at a time
+  logic select;
+  logic [STAGE_INDEX_W-1:0] select_stage;
+
+  always_comb begin
+    token_seq_t best_age;
+    token_seq_t age;
+    logic found;
+    select_stage = '0;
+    best_age = '0;
+    found = 1'b0;
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      age = next_seq_q - stage_head_seq[s];
+      if (stage_ready[s] && (!found || (age > best_age))) begin
+        select_stage = STAGE_INDEX_W'(s);
+        best_age = age;
+        found = 1'b1;
+      end
+    end
+    select = found && !offer_valid_q;
+  end
 
   // Keep the last entry for a waiting read token, so its offer is never withdrawn
-  assign hold_for_token = !token_empty && init_done_i && head_read;
+  assign hold_for_token = (offer_valid_q && offer_read) ||
+      (init_done_i && (|(stage_nonempty & stage_head_read)));
   assign engine_room = (!engine_held_q || pipe_held_q == 1'b0) &&
       ((occupancy + TOTAL_W'(reserved_q) + TOTAL_W'(hold_for_token)) < TOTAL_W'(RESPONSE_DEPTH));
 
@@ -132,7 +202,10 @@ module dtx_config_tokens
     grant_any = 1'b0;
     for (int k = 1; k <= NUM_STAGES; k++) begin
       int unsigned candidate;
-      candidate = (int'(last_grant_q) + k) % NUM_STAGES;
+      candidate = int'(last_grant_q) + k;
+      if (candidate >= NUM_STAGES) begin
+        candidate = candidate - NUM_STAGES;
+      end
       if (!grant_any && response_i[candidate].valid) begin
         grant_any = 1'b1;
         grant[candidate] = 1'b1;
@@ -190,12 +263,97 @@ module dtx_config_tokens
   assign resp_count_o = resp_count;
   assign resp_reserved_o = reserved_q;
 
+  // Let a commit take effect once nothing queued before it waits
+  logic earlier_waiting;
+  logic commit_open;
+
+  assign earlier_waiting = offer_valid_q || (|(stage_nonempty & stage_head_earlier)) ||
+      (|commands_pending_o);
+  assign commit_open = commit_request_i || commit_pending_q;
+  assign commit_fire_o = commit_open && !earlier_waiting;
+  assign commit_pending_o = commit_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_pending_q <= 1'b0;
+      barrier_q <= '0;
+    end else begin
+      commit_pending_q <= commit_open && earlier_waiting;
+      if (commit_request_i) begin
+        barrier_q <= next_seq_q;
+      end
+    end
+  end
+
+  // Store a pushed token
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      entry_token_q[alloc_entry] <= push_token_i;
+    end
+  end
+
+  // Link pushes, move the selected head to the offer, free the entry when the pipe takes it
+  logic [NUM_STAGES-1:0] push_hit;
+  logic [NUM_STAGES-1:0] select_hit;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      push_hit[s]   = push_i && (push_token_i.stage == stage_t'(s));
+      select_hit[s] = select && (select_stage == STAGE_INDEX_W'(s));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_free_q <= '1;
+      entry_seq_q <= '0;
+      entry_next_q <= '0;
+      token_count_q <= '0;
+      next_seq_q <= '0;
+      stage_head_q <= '0;
+      stage_tail_q <= '0;
+      stage_count_q <= '0;
+      offer_valid_q <= 1'b0;
+      offer_entry_q <= '0;
+    end else begin
+      token_count_q <= token_count_q + TOKEN_COUNT_W'(push_i) - TOKEN_COUNT_W'(token_pop_i);
+      if (push_i) begin
+        entry_free_q[alloc_entry] <= 1'b0;
+        entry_seq_q[alloc_entry] <= next_seq_q;
+        next_seq_q <= next_seq_q + 1'b1;
+      end
+      if (token_pop_i) begin
+        entry_free_q[offer_entry_q] <= 1'b1;
+        offer_valid_q <= 1'b0;
+      end
+      if (select) begin
+        offer_valid_q <= 1'b1;
+        offer_entry_q <= stage_head_q[select_stage];
+      end
+      for (int s = 0; s < NUM_STAGES; s++) begin
+        stage_count_q[s] <= stage_count_q[s] + TOKEN_COUNT_W'(push_hit[s]) -
+            TOKEN_COUNT_W'(select_hit[s]);
+        if (select_hit[s]) begin
+          stage_head_q[s] <= entry_next_q[stage_head_q[s]];
+        end
+        if (push_hit[s]) begin
+          stage_tail_q[s] <= alloc_entry;
+          if (stage_count_q[s] == TOKEN_COUNT_W'(select_hit[s])) begin
+            stage_head_q[s] <= alloc_entry;
+          end else begin
+            entry_next_q[stage_tail_q[s]] <= alloc_entry;
+          end
+        end
+      end
+    end
+  end
+
   // Update credits, reservations and holding registers
   logic issue_command;
   logic issue_read;
 
-  assign issue_command = token_pop_i && head_command;
-  assign issue_read = token_pop_i && head_read;
+  assign issue_command = token_pop_i && offer_command;
+  assign issue_read = token_pop_i && offer_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,7 +366,8 @@ module dtx_config_tokens
       last_grant_q <= '0;
     end else begin
       for (int s = 0; s < NUM_STAGES; s++) begin
-        credits_used_q[s] <= credits_used_q[s] + CREDIT_W'(issue_command && head_stage_hit[s]) -
+        credits_used_q[s] <= credits_used_q[s] +
+            CREDIT_W'(issue_command && (offer_token.stage == stage_t'(s))) -
             CREDIT_W'(command_done_i[s]);
       end
       reserved_q  <= reserved_q + RESP_COUNT_W'(issue_read) - RESP_COUNT_W'(pipe_response_i.valid);
@@ -237,9 +396,7 @@ module dtx_config_tokens
 
   // Credits and reservations
   for (genvar s = 0; s < NUM_STAGES; s++) begin : g_credit_checks
-    `DTX_ASSERT(
-        credit_no_underflow_a,
-        command_done_i[s] |-> (credits_used_q[s] != '0) || (issue_command && head_stage_hit[s]))
+    `DTX_ASSERT(credit_no_underflow_a, command_done_i[s] |-> (credits_used_q[s] != '0))
     `DTX_ASSERT(credit_no_overflow_a, credits_used_q[s] <= CREDIT_W'(EXACT_CMD_DEPTH))
     `DTX_ASSERT_STABLE(engine_response_stable_a, response_i[s].valid, response_ready_o[s],
                        response_i[s])
@@ -249,5 +406,45 @@ module dtx_config_tokens
   `DTX_ASSERT(resp_total_bound_a, (occupancy + TOTAL_W'(reserved_q)) <= TOTAL_W'(RESPONSE_DEPTH))
   `DTX_ASSERT(resp_no_overflow_a, resp_push |-> !resp_full || resp_pop_i)
   `DTX_ASSERT(engine_ready_onehot_a, $onehot0(response_ready_o))
+
+  // Queue bookkeeping
+  `DTX_ASSERT(token_alloc_free_a, push_i |-> alloc_found)
+  `DTX_ASSERT(token_push_stage_a, push_i |-> (push_token_i.stage < stage_t'(NUM_STAGES)))
+  `DTX_ASSERT(token_pop_entry_used_a, token_pop_i |-> !entry_free_q[offer_entry_q])
+  `DTX_ASSERT(token_count_free_a, TOKEN_COUNT_W'($countones(~entry_free_q)) == token_count_q)
+  `DTX_ASSERT(token_select_ready_a, select |-> stage_ready[select_stage])
+
+  // Commit barrier
+  `DTX_ASSERT(commit_fire_clean_a, commit_fire_o |-> !offer_valid_q && !(|commands_pending_o))
+  `DTX_ASSERT(commit_request_single_a, commit_request_i |-> !commit_pending_q)
+  `DTX_ASSERT(token_behind_barrier_a, (token_pop_i && commit_pending_q) |-> seq_before(
+                                      entry_seq_q[offer_entry_q], barrier_q))
+
+  // Tokens of one stage leave in queue order
+  token_seq_t [NUM_STAGES-1:0] last_seq_q;
+  logic [NUM_STAGES-1:0] issued_once_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_seq_q <= '0;
+      issued_once_q <= '0;
+    end else if (token_pop_i) begin
+      for (int s = 0; s < NUM_STAGES; s++) begin
+        if (offer_token.stage == stage_t'(s)) begin
+          last_seq_q[s] <= entry_seq_q[offer_entry_q];
+          issued_once_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_STAGES; s++) begin : g_order_checks
+    `DTX_ASSERT(stage_order_a,
+                (token_pop_i && (offer_token.stage == stage_t'(s)) &&
+                                issued_once_q[s]) |->
+                seq_before(
+                    last_seq_q[s], entry_seq_q[offer_entry_q]
+                ))
+  end
 
 endmodule

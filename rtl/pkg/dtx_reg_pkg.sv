@@ -66,6 +66,7 @@ package dtx_reg_pkg;
   localparam int unsigned COMMIT_DRAINING_BIT = 1;
   localparam int unsigned COMMIT_ENGINE_BUSY_BIT = 2;
   localparam int unsigned COMMIT_DONE_ONCE_BIT = 3;
+  localparam int unsigned COMMIT_PENDING_BIT = 4;
 
   localparam int unsigned CFG_WRITE_BANK_BIT = 31;
   localparam int unsigned CFG_WRITE_TARGET_LSB = 24;

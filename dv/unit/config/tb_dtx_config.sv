@@ -436,9 +436,13 @@ module tb_dtx_config;
       response_t entering;
       sink_phase <= (sink_phase + 1) % sink_period;
       entering = '0;
-      if (!token_valid && !dut.u_tokens.token_empty && init_done) begin
-        if (token_is_read(dut.u_tokens.token_head.op)) read_token_blocked++;
-        if (token_is_command(dut.u_tokens.token_head.op)) command_token_blocked++;
+      if (init_done) begin
+        if (|(dut.u_tokens.stage_nonempty & dut.u_tokens.stage_head_read) &&
+            !dut.u_tokens.read_room)
+          read_token_blocked++;
+        if (|(dut.u_tokens.stage_nonempty & dut.u_tokens.stage_head_command &
+              ~dut.u_tokens.credit_free))
+          command_token_blocked++;
       end
       if (token_pop) begin
         sunk_tokens.push_back(token);
@@ -1241,6 +1245,263 @@ module tb_dtx_config;
     end_test();
   endtask
 
+  // Push position of every token, by stage and tag
+  int push_order[int];
+
+  // Tokens of one stage in the order they were sunk, as push positions
+  function automatic void sunk_per_stage(output int tags[NUM_STAGES][$]);
+    for (int s = 0; s < NUM_STAGES; s++) tags[s].delete();
+    foreach (sunk_tokens[i]) begin
+      int key;
+      key = int'(sunk_tokens[i].stage) * 256 + int'(sunk_tokens[i].tag);
+      tags[sunk_tokens[i].stage].push_back(push_order.exists(key) ? push_order[key] : -1);
+    end
+  endfunction
+
+  task automatic push_token(input int stage, input token_op_e op, input int tag);
+    push_order[stage*256+tag] = push_order.size();
+    write_expect(REG_TOKEN_CMD, token_word(stage, op, tag), RESP_OKAY, "push");
+  endtask
+
+  // Check that a sequence of tags is strictly rising
+  function automatic bit tags_rising(input int tags[$]);
+    for (int i = 1; i < tags.size(); i++) if (tags[i] <= tags[i-1]) return 0;
+    return 1;
+  endfunction
+
+  // A stage that waits for credits holds back only its own later tokens
+  task automatic test_tokens_pass();
+    int tags[NUM_STAGES][$];
+    int passed_tokens;
+    begin_test("tokens_pass_blocked_stage");
+    do_reset();
+    init_done = 1'b1;
+    expected_status.delete();
+    seen_count.delete();
+    push_order.delete();
+    command_period = 400;
+    sink_period = 2;
+    // Use every credit of stage 0, then queue one more command and a read behind it
+    for (int i = 0; i < EXACT_CMD_DEPTH + 1; i++) begin
+      expected_status[0*256+i] = stub_status(8'(i));
+      push_token(0, TOK_EXACT_INSERT, i);
+    end
+    expected_status[0*256+128] = STATUS_OK;
+    push_token(0, TOK_COUNTER_READ, 128);
+    // Tokens of the other stages go past them
+    for (int i = 20; i < 26; i++) begin
+      int stage;
+      stage = 1 + (i % 3);
+      push_token(stage, TOK_REG_WRITE, i);
+      if (i % 2 == 0) begin
+        expected_status[stage*256+130+i] = STATUS_OK;
+        push_token(stage, TOK_COUNTER_READ, 130 + i);
+      end
+    end
+    idle(40);
+    passed_tokens = 0;
+    foreach (sunk_tokens[i]) if (sunk_tokens[i].stage != 0) passed_tokens++;
+    check(passed_tokens == 9, $sformatf("%0d of 9 tokens passed the blocked stage", passed_tokens));
+    check(stage_command[0].size() == EXACT_CMD_DEPTH, "stage 0 holds eight commands");
+    check(dut.u_tokens.stage_count_q[0] == 2, "stage 0 keeps its command and read queued");
+    $display("    %0d tokens of other stages passed stage 0 while it waited for a credit",
+             passed_tokens);
+    // The held command and read leave in order once credits return
+    for (int wait_cycles = 0; wait_cycles < 20000; wait_cycles++) begin
+      if (seen_count.size() == expected_status.size()) break;
+      collect_one();
+    end
+    check(seen_count.size() == expected_status.size(), $sformatf(
+          "%0d of %0d responses", seen_count.size(), expected_status.size()));
+    sunk_per_stage(tags);
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      check(tags_rising(tags[s]), $sformatf("stage %0d tokens out of order", s));
+    end
+    check(tags[0].size() == EXACT_CMD_DEPTH + 2 && sunk_tokens[sunk_tokens.size()-1].tag == 128,
+          "stage 0 read stays behind its command");
+
+    // Random mix: every stage keeps its order, commands and reads alike
+    do_reset();
+    init_done = 1'b1;
+    expected_status.delete();
+    seen_count.delete();
+    push_order.delete();
+    command_period = 30;
+    sink_period = 3;
+    for (int i = 0; i < 120; i++) begin
+      int stage;
+      int tag;
+      token_op_e op;
+      stage = $urandom_range(NUM_STAGES - 1);
+      case ($urandom_range(
+          3
+      ))
+        0: op = TOK_EXACT_DELETE;
+        1: op = TOK_EXACT_INSERT;
+        2: op = TOK_COUNTER_READ;
+        default: op = TOK_TERNARY_WRITE;
+      endcase
+      tag = token_is_read(op) ? 128 + i : i;
+      if (token_is_command(op)) expected_status[stage*256+tag] = stub_status(8'(tag));
+      if (token_is_read(op)) expected_status[stage*256+tag] = STATUS_OK;
+      push_order[stage*256+tag] = push_order.size();
+      submit(stage, op, tag);
+    end
+    for (int wait_cycles = 0; wait_cycles < 40000; wait_cycles++) begin
+      if (seen_count.size() == expected_status.size()) break;
+      collect_one();
+    end
+    check(seen_count.size() == expected_status.size(), $sformatf(
+          "%0d of %0d responses", seen_count.size(), expected_status.size()));
+    sunk_per_stage(tags);
+    for (int s = 0; s < NUM_STAGES; s++) begin
+      check(tags_rising(tags[s]), $sformatf("stage %0d tokens out of order in the mix", s));
+    end
+    check(sunk_tokens.size() == 120, $sformatf("%0d of 120 tokens sunk", sunk_tokens.size()));
+    $display("    random mix: %0d tokens, %0d responses, credits held %0d cycles",
+             sunk_tokens.size(), seen_count.size(), command_token_blocked);
+    command_period = 40;
+    sink_period = 16;
+    end_test();
+  endtask
+
+  // Record where the epoch flips against the tokens sunk and the commands outstanding
+  int flip_sunk;
+  int flip_outstanding;
+  int flip_count;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.commit_fire) begin
+      int outstanding;
+      outstanding = 0;
+      for (int s = 0; s < NUM_STAGES; s++) outstanding += stage_command[s].size();
+      flip_sunk = sunk_tokens.size();
+      flip_outstanding = outstanding;
+      flip_count++;
+    end
+  end
+
+  // A commit behind table tokens for a busy stage waits for all of them
+  task automatic test_commit_barrier();
+    logic [31:0] status_word;
+    logic [1:0] resp;
+    int queued_before;
+    int polls;
+    begin_test("commit_barrier");
+    do_reset();
+    init_done = 1'b1;
+    expected_status.delete();
+    seen_count.delete();
+    enable_and_commit();
+    idle(8);
+    command_period = 150;
+    sink_period = 4;
+    flip_count = 0;
+    // Stage 2's engine is busy: ten commands against eight credits, then ternary writes
+    for (int i = 0; i < 10; i++) begin
+      expected_status[2*256+i] = stub_status(8'(i));
+      write_expect(REG_TOKEN_CMD, token_word(2, TOK_EXACT_INSERT, i), RESP_OKAY, "busy stage");
+    end
+    for (int i = 10; i < 14; i++) begin
+      write_expect(REG_TOKEN_CMD, token_word(2, TOK_TERNARY_WRITE, i), RESP_OKAY, "ternary write");
+    end
+    write_expect(REG_TOKEN_CMD, token_word(1, TOK_LPM_WRITE, 20), RESP_OKAY, "other stage");
+    queued_before = 15;
+    write_expect(REG_COMMIT, 32'h1, RESP_OKAY, "commit behind the tokens");
+    check(active_epoch == 1, "epoch held while tokens wait");
+    read_expect(REG_COMMIT_STATUS, 32'h19, "pending shown with the old epoch");
+    // Requests that meet a pending commit
+    write_expect(REG_COMMIT, 32'h1, RESP_SLVERR, "second commit while pending");
+    write_expect(REG_CFG_WRITE, cfg_word(0, CFG_TABLE, 0, 0), RESP_SLVERR, "write while pending");
+    write_expect(REG_TOKEN_CMD, token_word(3, TOK_REG_WRITE, 30), RESP_OKAY, "token after commit");
+    write_expect(REG_TOKEN_CMD, token_word(2, TOK_TERNARY_WRITE, 31), RESP_OKAY,
+                 "busy stage after commit");
+    idle(20);
+    check(sunk_tokens.size() < queued_before, "tokens of the busy stage still wait");
+    foreach (sunk_tokens[i]) check(sunk_tokens[i].tag < 30, "token after the commit issued early");
+    // Poll as software does, popping responses meanwhile
+    polls = 0;
+    forever begin
+      axi_read(REG_COMMIT_STATUS, status_word, resp);
+      polls++;
+      if (!status_word[COMMIT_PENDING_BIT]) break;
+      if (polls > 5000) break;
+      collect_one();
+      idle(10);
+    end
+    check(!status_word[COMMIT_PENDING_BIT], "commit still pending");
+    check(status_word[COMMIT_ACTIVE_EPOCH_BIT] == 1'b0, "new epoch shown with pending clear");
+    check(flip_count == 1, $sformatf("%0d flips", flip_count));
+    check(flip_sunk == queued_before, $sformatf(
+          "flip after %0d of %0d earlier tokens", flip_sunk, queued_before));
+    check(flip_outstanding == 0, $sformatf("flip with %0d commands outstanding", flip_outstanding));
+    for (int i = 0; i < flip_sunk; i++) check(sunk_tokens[i].tag < 30, "order at the barrier");
+    idle(40);
+    check(sunk_tokens.size() == queued_before + 2, "tokens after the commit issued");
+    for (int wait_cycles = 0; wait_cycles < 20000; wait_cycles++) begin
+      if (seen_count.size() == expected_status.size()) break;
+      collect_one();
+    end
+    check(seen_count.size() == expected_status.size(), $sformatf(
+          "%0d of %0d responses", seen_count.size(), expected_status.size()));
+    $display("    commit pending for %0d polls, flipped after %0d tokens", polls, flip_sunk);
+    command_period = 40;
+    sink_period = 16;
+    end_test();
+  endtask
+
+  // Pending state against the refusal rules, init and reset
+  task automatic test_commit_pending_rules();
+    begin_test("commit_pending_rules");
+    // An idle commit takes effect as the write executes
+    do_reset();
+    init_done  = 1'b1;
+    flip_count = 0;
+    enable_and_commit();
+    check(active_epoch == 1 && flip_count == 1, "idle commit flipped at once");
+    read_expect(REG_COMMIT_STATUS, 32'h9, "no pending after an idle commit");
+
+    // Draining refuses the commit before any barrier is set
+    admit_packets(1, 0);
+    idle(8);
+    write_expect(REG_COMMIT, 32'h1, RESP_OKAY, "commit with one packet in flight");
+    write_expect(REG_TOKEN_CMD, token_word(1, TOK_REG_WRITE, 1), RESP_OKAY, "token");
+    write_expect(REG_COMMIT, 32'h1, RESP_SLVERR, "commit while draining");
+    read_expect(REG_COMMIT_STATUS, 32'h0A, "draining, not pending");
+    exit_packet(1, 0);
+    idle(8);
+
+    // Tokens written during init hold a commit pending until init ends
+    do_reset();
+    init_done  = 1'b0;
+    flip_count = 0;
+    write_expect(REG_CONTROL, 32'h1, RESP_OKAY, "enable");
+    write_expect(REG_TOKEN_CMD, token_word(3, TOK_METER_WRITE, 5), RESP_OKAY, "token during init");
+    write_expect(REG_COMMIT, 32'h1, RESP_OKAY, "first commit during init");
+    idle(20);
+    read_expect(REG_COMMIT_STATUS, 32'h10, "pending during init");
+    read_expect(REG_STATUS, 32'h0, "not committed yet");
+    check(!admit_enable, "admission stays off while pending");
+    init_done = 1'b1;
+    idle(40);
+    read_expect(REG_COMMIT_STATUS, 32'h9, "taken effect after init");
+    check(flip_count == 1 && sunk_tokens.size() == 1, "one flip after the token");
+    check(admit_enable, "admission on after the first commit");
+
+    // A reset drops a pending commit
+    command_period = 500;
+    write_expect(REG_TOKEN_CMD, token_word(0, TOK_EXACT_DELETE, 6), RESP_OKAY, "delete");
+    idle(10);
+    write_expect(REG_COMMIT, 32'h1, RESP_OKAY, "commit behind the delete");
+    read_expect(REG_COMMIT_STATUS, 32'h19, "pending behind the delete");
+    do_reset();
+    init_done = 1'b1;
+    read_expect(REG_COMMIT_STATUS, 32'h0, "reset clears pending");
+    write_expect(REG_CFG_WRITE, cfg_word(1, CFG_TABLE, 0, 0), RESP_OKAY, "writes accepted again");
+    command_period = 40;
+    end_test();
+  endtask
+
   // Test selection
   initial begin
     string only;
@@ -1263,6 +1524,9 @@ module tb_dtx_config;
     if (only == "" || only == "token_queue") test_token_queue();
     if (only == "" || only == "token_credits") test_token_credits();
     if (only == "" || only == "read_burst") test_read_burst();
+    if (only == "" || only == "tokens_pass") test_tokens_pass();
+    if (only == "" || only == "commit_barrier") test_commit_barrier();
+    if (only == "" || only == "commit_pending") test_commit_pending_rules();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "config tests failed");
     $finish;
