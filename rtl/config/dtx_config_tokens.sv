@@ -42,16 +42,16 @@ module dtx_config_tokens
   localparam int unsigned ENTRY_W = $clog2(TOKEN_QUEUE_DEPTH);
 
   // Two spare bits keep every queued token and the barrier within half the sequence range
-  localparam int unsigned SEQ_W = ENTRY_W + 2;
+  localparam int unsigned TOKEN_SEQ_W = ENTRY_W + 2;
 
   typedef logic [ENTRY_W-1:0] entry_t;
-  typedef logic [SEQ_W-1:0] token_seq_t;
+  typedef logic [TOKEN_SEQ_W-1:0] token_seq_t;
 
   // Tell whether sequence a was queued before sequence b
   function automatic logic seq_before(token_seq_t a, token_seq_t b);
     token_seq_t difference;
     difference = a - b;
-    return difference[SEQ_W-1];
+    return difference[TOKEN_SEQ_W-1];
   endfunction
 
   // Token entries, linked into one list per stage
