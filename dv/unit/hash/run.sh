@@ -10,7 +10,7 @@ export DTX_ROOT
 mkdir -p "$BUILD_DIR"
 echo "Building tb_hash in $BUILD_DIR"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -O2 -j 0 --top-module tb_hash -Mdir "$BUILD_DIR" \
+  -O2 -j "${JOBS:-2}" --top-module tb_hash -Mdir "$BUILD_DIR" \
   -f "$DTX_ROOT/rtl/common.f" -f "$DTX_ROOT/rtl/stage/exact.f" \
   "$DTX_ROOT/dv/unit/hash/tb_hash.sv" >"$BUILD_DIR/build.log" 2>&1 || {
   cat "$BUILD_DIR/build.log"

@@ -27,7 +27,7 @@ if [[ -f "$DTX_ROOT/rtl/lint/sim.vlt" ]]; then
 fi
 
 echo "run.sh: building in $build"
-verilator --binary --timing --assert -j 0 -MAKEFLAGS "OPT_FAST=-O1" -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary --timing --assert -j "${JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O1" -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
   --top-module tb_stage --Mdir "$build/obj" -o tb_stage \
   "${defines[@]}" \

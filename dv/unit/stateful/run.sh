@@ -10,7 +10,7 @@ export DTX_ROOT
 
 mkdir -p "$BUILD_DIR"
 echo "run.sh: building tb_stateful from $DTX_ROOT in $BUILD_DIR"
-verilator --binary --timing --assert -j 0 -MAKEFLAGS "OPT_FAST=-O1" -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary --timing --assert -j "${JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O1" -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --timescale 1ns/1ps \
   --top-module tb_stateful --Mdir "$BUILD_DIR/obj" -o tb_stateful \
   -f "$DTX_ROOT/rtl/common.f" -f "$DTX_ROOT/rtl/stage/stateful.f" \

@@ -9,7 +9,7 @@ seed="${SEED:-1}"
 mkdir -p "$build"
 
 echo "run.sh: building tb_ternary in $build"
-verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+verilator --binary --timing --assert -j "${JOBS:-2}" -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
   --top-module tb_ternary --Mdir "$build/obj" -o tb_ternary \
   -f "$DTX_ROOT/rtl/common.f" -f "$DTX_ROOT/rtl/stage/lpm.f" \
