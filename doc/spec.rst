@@ -191,11 +191,13 @@ the first output beat of the same packet.
 
 A stage of 11 cycles is spent as one cycle for the crossbar, two for the
 hash, three for the table read and compare, one for result select, one for
-the instruction and stateful reads, one for the stateful compute, one for
-the ALUs and one for the output. The LPM stage spends eight cycles from its
-first table read to its result instead of three, so it takes 16 cycles. The
-egress build has four stages and a wide margin. The first output
-beat leaves as soon as the first 64 header bytes are compacted.
+the stateful operand and the meter refill, one for the stateful compute,
+one for the ALUs and one for the output. The instruction and stateful reads
+are addressed from result select, so they add no cycle of their own. The
+LPM stage spends eight cycles from its first table read to its result
+instead of three, so it takes 16 cycles. The egress build has four stages
+and a wide margin. The first output beat leaves as soon as the first 64
+header bytes are compacted.
 
 A packet enters the pipe only after its last beat has arrived (see Slots and
 ordering). At 100 Gb/s the last beat of a 1,518-byte frame arrives about 38
@@ -521,13 +523,16 @@ Stage pipeline
      - Table read and compare. The exact ways and stash are read or written
        at position 3 only.
    * - 6
-     - Result select. The ternary result arrives here.
+     - Result select. The ternary result arrives here. The selected action
+       id reads the metadata slice of the instruction, and the stateful
+       index reads the meters.
    * - 7
-     - Instruction read and stateful read
+     - Stateful operand select and meter refill. The ALU slices of the
+       instruction and the register and counter arrays are read.
    * - 8
      - Stateful compute
    * - 9
-     - ALUs
+     - ALUs, with the registered stateful result
    * - 10
      - Next-table predicate and output register
 
@@ -1047,6 +1052,12 @@ Every operation is a one-cycle read-modify-write at position 8, forwarded
 to the following packets, so back-to-back packets on one index see each
 other's updates exactly as in serial execution. A packet ahead of a write
 token never sees the token's write, and a packet behind it always does.
+The meters are read two cycles ahead of the compute, at position 6, and
+multiply their refills at position 7, so the compute adds, compares and
+subtracts only. A meter updated one cycle before needs no multiply,
+because its refill is the rate itself. The register and counter arrays
+are read at position 7. The result is registered at the end of position 8,
+and the ALUs use it at position 9.
 
 A meter entry (``meter_entry_t``) holds the rates ``cir`` and ``pir`` in
 bytes per cycle (unsigned 8.16 fixed point), the bursts ``cbs`` and ``pbs``

@@ -99,14 +99,14 @@ module dtx_stateful_formal
     end
   end
 
-  // Slot at position 7
+  // Slot at position 6, operation at position 8
   logic   init_done;
-  logic   packet7;
-  logic   token7;
+  logic   packet6;
+  logic   token6;
   token_t token;
 
-  assign packet7 = packet_i && !token_i && init_done;
-  assign token7  = token_i && init_done;
+  assign packet6 = packet_i && !token_i && init_done;
+  assign token6  = token_i && init_done;
 
   always_comb begin
     token       = '0;
@@ -140,14 +140,14 @@ module dtx_stateful_formal
       .clk_i        (clk_i),
       .rst_ni       (reset_n),
       .stage_i      ('0),
-      .req_valid_i  (packet7),
+      .req_valid_i  (packet6),
       .req_index_i  (index_i),
-      .op_i         (op),
-      .operand_i    (operand_i),
       .pkt_len_i    (length),
       .timestamp_i  (time_q),
+      .op_i         (op),
+      .operand_i    (operand_i),
       .result_o     (result),
-      .token_valid_i(token7),
+      .token_valid_i(token6),
       .token_i      (token),
       .read_valid_o (read_valid),
       .read_data_o  (read_data),
@@ -155,29 +155,46 @@ module dtx_stateful_formal
   );
 
   // Carry the slot to position 8
+  logic              packet7_q;
+  logic              token_here7_q;
+  token_op_e         token_op7_q;
+  logic      [ 11:0] index7_q;
+  logic      [255:0] token_data7_q;
+  logic      [ 15:0] length7_q;
+  logic      [ 31:0] time7_q;
   logic              packet8_q;
-  logic              token8_q;
-  token_op_e         token_op8_q;
   logic              token_here8_q;
+  token_op_e         token_op8_q;
   logic      [ 11:0] index8_q;
   logic      [255:0] token_data8_q;
+  logic      [ 15:0] length8_q;
+  logic      [ 31:0] time8_q;
 
   always_ff @(posedge clk_i or negedge reset_n) begin
     if (!reset_n) begin
+      packet7_q     <= 1'b0;
+      token_here7_q <= 1'b0;
       packet8_q     <= 1'b0;
-      token8_q      <= 1'b0;
       token_here8_q <= 1'b0;
     end else begin
-      packet8_q     <= packet7;
-      token8_q      <= token7;
-      token_here8_q <= token7 && (token.stage == '0);
+      packet7_q     <= packet6;
+      token_here7_q <= token6 && (token.stage == '0);
+      packet8_q     <= packet7_q;
+      token_here8_q <= token_here7_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    token_op8_q   <= token.op;
-    index8_q      <= index_i;
-    token_data8_q <= token_data;
+    token_op7_q   <= token.op;
+    index7_q      <= index_i;
+    token_data7_q <= token_data;
+    length7_q     <= length;
+    time7_q       <= time_q;
+    token_op8_q   <= token_op7_q;
+    index8_q      <= index7_q;
+    token_data8_q <= token_data7_q;
+    length8_q     <= length7_q;
+    time8_q       <= time7_q;
   end
 
   // Execute each slot in order at position 8
@@ -267,12 +284,12 @@ module dtx_stateful_formal
         end
         SF_COUNT: begin
           packets_value = packets_value + 1'b1;
-          bytes_value   = bytes_value + 64'(length);
+          bytes_value   = bytes_value + 64'(length8_q);
           expect_result = packets_value;
         end
         SF_METER, SF_METER_AWARE: begin
-          meter_step(meter_q[meter_index8], time_q, length, op == SF_METER_AWARE, operand_i[1:0],
-                     meter_value, color);
+          meter_step(meter_q[meter_index8], time8_q, length8_q, op == SF_METER_AWARE,
+                     operand_i[1:0], meter_value, color);
           expect_result = 64'(color);
         end
         default:     ;
@@ -343,10 +360,6 @@ module dtx_stateful_formal
 
   assign mismatch_o = (packet9_q && (result != expect_result9_q)) ||
       (read_valid != expect_read9_q) || (expect_read9_q && (read_data != expect_data9_q));
-
-  logic unused_token;
-
-  assign unused_token = token8_q;
 
 `ifdef FORMAL
   logic unused_reset;

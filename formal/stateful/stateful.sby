@@ -4,8 +4,8 @@ meters
 
 [options]
 mode bmc
-arrays: depth 13
-meters: depth 12
+arrays: depth 14
+meters: depth 13
 multiclock off
 
 [engines]

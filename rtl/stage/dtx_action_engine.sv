@@ -40,19 +40,34 @@ module dtx_action_engine
   action_id_t write_action;
   logic [SLICE_SEL_W-1:0] write_slice;
   logic [1:0] ram_write;
-  logic [1:0] ram_read;
+  logic [1:0] meta_read;
+  logic [1:0] alu_read;
   logic [ACTION_SLICES-1:0] written_q[2][NUM_ACTIONS];
   logic [1:0][ACTION_SLICES-1:0][ALU_SLICE_W-1:0] ram_rdata;
 
-  // Instruction read, position 7 to 8
+  // Metadata slice out, ALU slices read, position 7
   slot_kind_e read_kind_q;
   slot_t read_slot_q;
   logic read_apply_q;
+  action_id_t read_action_q;
   action_data_t read_data_q;
   hashes_t read_hash_q;
-  logic [ACTION_SLICES-1:0] read_written_q;
-  instr_t instr_d;
+  logic read_meta_written_q;
+  meta_instr_t read_meta;
   logic [META_BYTES-1:0][7:0] read_meta_bytes;
+  logic [SF_RESULT_W-1:0] stateful_operand;
+
+  // ALU slices out, stateful compute, position 8
+  slot_kind_e wait_kind_q;
+  slot_t wait_slot_q;
+  logic wait_apply_q;
+  action_data_t wait_data_q;
+  hashes_t wait_hash_q;
+  meta_instr_t wait_meta_q;
+  logic [ACTION_META_SLICE-1:0] wait_written_q;
+  sf_op_e stateful_op_q;
+  logic [SF_RESULT_W-1:0] stateful_operand_q;
+  instr_t instr_d;
 
   // ALUs, position 9
   slot_kind_e alu_kind_q;
@@ -81,28 +96,37 @@ module dtx_action_engine
   assign write_action = cfg_write_i.index[SLICE_SEL_W+:ACTION_ID_W];
   assign write_slice = cfg_write_i.index[SLICE_SEL_W-1:0];
 
-  // Give a configuration write the RAM port over a packet read. Writes only reach the shadow
+  // Read the metadata slice at position 6 and the ALU slices a cycle later. The stateful
+  // operation and its operand come from the metadata slice and must be registered before
+  // the stateful compute, while the ALUs need their slices only at position 9.
+  // A configuration write takes the RAM port over a packet read. Writes only reach the shadow
   // bank, which holds no packets, so the two never meet when the configuration unit works.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     assign ram_write[bank] = write_hit && (cfg_write_i.bank == 1'(bank));
-    assign ram_read[bank]  = apply_i && (slot_i.meta.flags.epoch == 1'(bank));
+    assign meta_read[bank] = apply_i && (slot_i.meta.flags.epoch == 1'(bank));
+    assign alu_read[bank]  = read_apply_q && (read_slot_q.meta.flags.epoch == 1'(bank));
 
     for (genvar slice = 0; slice < ACTION_SLICES; slice++) begin : g_slice
-      localparam int unsigned WIDTH = (slice == ACTION_META_SLICE) ? META_SLICE_W : ALU_SLICE_W;
+      localparam bit META = (slice == ACTION_META_SLICE);
+      localparam int unsigned WIDTH = META ? META_SLICE_W : ALU_SLICE_W;
 
       logic write;
+      logic read;
+      action_id_t read_action;
       logic [WIDTH-1:0] rdata;
 
       assign write = ram_write[bank] && (write_slice == SLICE_SEL_W'(slice));
+      assign read = META ? meta_read[bank] : alu_read[bank];
+      assign read_action = META ? action_id_i : read_action_q;
 
       dtx_ram_1p #(
           .WIDTH(WIDTH),
           .DEPTH(NUM_ACTIONS)
       ) u_imem (
           .clk_i  (clk_i),
-          .req_i  (write || ram_read[bank]),
+          .req_i  (write || read),
           .write_i(write),
-          .addr_i (write ? write_action : action_id_i),
+          .addr_i (write ? write_action : read_action),
           .wdata_i(cfg_write_i.data[WIDTH-1:0]),
           .rdata_o(rdata)
       );
@@ -122,7 +146,7 @@ module dtx_action_engine
     end
   end
 
-  // Carry the slot through the instruction read
+  // Carry the slot through the metadata slice read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_kind_q  <= SLOT_EMPTY;
@@ -135,51 +159,81 @@ module dtx_action_engine
 
   always_ff @(posedge clk_i) begin
     read_slot_q <= slot_i;
+    read_action_q <= action_id_i;
     read_data_q <= action_data_i;
     read_hash_q <= hash_i;
-    read_written_q <= written_q[slot_i.meta.flags.epoch][action_id_i];
+    read_meta_written_q <= written_q[slot_i.meta.flags.epoch][action_id_i][ACTION_META_SLICE];
   end
 
-  // Assemble the instruction of the packet's bank
+  // Take the metadata instruction of the packet's bank
   always_comb begin
-    logic [ACTION_SLICES-1:0][ALU_SLICE_W-1:0] slices;
-    slices  = ram_rdata[read_slot_q.meta.flags.epoch];
-    instr_d = '0;
-    if (read_apply_q) begin
-      for (int s = 0; s < ACTION_META_SLICE; s++) begin
-        if (read_written_q[s]) begin
-          instr_d.alu[s] = slices[s];
-        end
-      end
-      if (read_written_q[ACTION_META_SLICE]) begin
-        instr_d.meta = slices[ACTION_META_SLICE][META_SLICE_W-1:0];
-      end
+    read_meta = '0;
+    if (read_apply_q && read_meta_written_q) begin
+      read_meta = ram_rdata[read_slot_q.meta.flags.epoch][ACTION_META_SLICE][META_SLICE_W-1:0];
     end
   end
 
   // Pick the stateful operand from the entering PHV and metadata
   assign read_meta_bytes = meta_bytes(read_slot_q.meta);
-  assign stateful_op_o   = instr_d.meta.stateful.op;
 
   always_comb begin
     logic [6:0] select;
-    select = instr_d.meta.stateful.select;
-    stateful_operand_o = '0;
-    unique case (instr_d.meta.stateful.src)
-      OPD_IMM: stateful_operand_o = SF_RESULT_W'(select);
-      OPD_DATA: stateful_operand_o = SF_RESULT_W'(read_data_q);
-      OPD_CONTAINER:
-      stateful_operand_o = SF_RESULT_W'(container_value(read_slot_q.phv.data, select));
-      OPD_HASH: stateful_operand_o = SF_RESULT_W'(read_hash_q[select[1:0]]);
+    select = read_meta.stateful.select;
+    stateful_operand = '0;
+    unique case (read_meta.stateful.src)
+      OPD_IMM: stateful_operand = SF_RESULT_W'(select);
+      OPD_DATA: stateful_operand = SF_RESULT_W'(read_data_q);
+      OPD_CONTAINER: stateful_operand = SF_RESULT_W'(container_value(read_slot_q.phv.data, select));
+      OPD_HASH: stateful_operand = SF_RESULT_W'(read_hash_q[select[1:0]]);
       OPD_META: begin
         for (int b = 0; b < SF_RESULT_W / 8; b++) begin
           if (int'(select[4:0]) + b < META_BYTES) begin
-            stateful_operand_o[SF_RESULT_W-1-8*b-:8] = read_meta_bytes[int'(select[4:0])+b];
+            stateful_operand[SF_RESULT_W-1-8*b-:8] = read_meta_bytes[int'(select[4:0])+b];
           end
         end
       end
       default: ;
     endcase
+  end
+
+  // Register the stateful operation for the compute at position 8
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_kind_q   <= SLOT_EMPTY;
+      wait_apply_q  <= 1'b0;
+      stateful_op_q <= SF_NOP;
+    end else begin
+      wait_kind_q   <= read_kind_q;
+      wait_apply_q  <= read_apply_q;
+      stateful_op_q <= read_meta.stateful.op;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wait_slot_q <= read_slot_q;
+    wait_data_q <= read_data_q;
+    wait_hash_q <= read_hash_q;
+    wait_meta_q <= read_meta;
+    wait_written_q <= written_q[read_slot_q.meta.flags.epoch][read_action_q][ACTION_META_SLICE-1:0];
+    stateful_operand_q <= stateful_operand;
+  end
+
+  assign stateful_op_o      = stateful_op_q;
+  assign stateful_operand_o = stateful_operand_q;
+
+  // Assemble the ALU instructions of the packet's bank
+  always_comb begin
+    logic [ACTION_SLICES-1:0][ALU_SLICE_W-1:0] slices;
+    slices = ram_rdata[wait_slot_q.meta.flags.epoch];
+    instr_d = '0;
+    instr_d.meta = wait_meta_q;
+    if (wait_apply_q) begin
+      for (int s = 0; s < ACTION_META_SLICE; s++) begin
+        if (wait_written_q[s]) begin
+          instr_d.alu[s] = slices[s];
+        end
+      end
+    end
   end
 
   // Register the instruction for the ALUs
@@ -188,15 +242,15 @@ module dtx_action_engine
       alu_kind_q  <= SLOT_EMPTY;
       alu_apply_q <= 1'b0;
     end else begin
-      alu_kind_q  <= read_kind_q;
-      alu_apply_q <= read_apply_q;
+      alu_kind_q  <= wait_kind_q;
+      alu_apply_q <= wait_apply_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    alu_slot_q  <= read_slot_q;
-    alu_data_q  <= read_data_q;
-    alu_hash_q  <= read_hash_q;
+    alu_slot_q  <= wait_slot_q;
+    alu_data_q  <= wait_data_q;
+    alu_hash_q  <= wait_hash_q;
     alu_instr_q <= instr_d;
   end
 
@@ -405,7 +459,7 @@ module dtx_action_engine
     return result ? pred.next_true : pred.next_false;
   endfunction
 
-  `DTX_ASSERT(ImemWriteNoPacket, (ram_write & ram_read) == '0)
+  `DTX_ASSERT(ImemWriteNoPacket, (ram_write & (meta_read | alu_read)) == '0)
   `DTX_ASSERT_KNOWN(EngineApplyKnown, apply_i)
   `DTX_ASSERT_KNOWN(EngineKindKnown, slot_o.kind)
   `DTX_ASSERT(ReadDataInToken, read_valid_i |-> (alu_kind_q == SLOT_TOKEN))

@@ -46,8 +46,8 @@ module dtx_stage
   localparam int unsigned POS_TABLE = POS_HASH + HASH_LATENCY;
   localparam int unsigned POS_RESULT = POS_TABLE + TABLE_LATENCY;
   localparam int unsigned POS_SELECT = POS_RESULT + LOOKUP_PAD;
-  localparam int unsigned POS_INSTR = POS_SELECT + 1;
-  localparam int unsigned POS_STATEFUL = POS_INSTR + 1;
+  localparam int unsigned POS_OPERAND = POS_SELECT + 1;
+  localparam int unsigned POS_STATEFUL = POS_OPERAND + 1;
   localparam int unsigned POS_ALU = POS_STATEFUL + 1;
   localparam int unsigned POS_OUTPUT = POS_ALU + 1;
   localparam int unsigned KIND_W = $clog2(NUM_TABLE_KINDS);
@@ -78,10 +78,10 @@ module dtx_stage
     logic [TOKEN_DATA_W-1:0] read_data;
   } lookup_t;
 
-  lane_t                            lane_d              [        POS_SELECT+1];
-  lane_t                            lane_q              [        POS_SELECT+1];
-  slot_kind_e                       slot_kind_q         [        POS_SELECT+1];
-  logic                             apply_q             [        POS_SELECT+1];
+  lane_t                            lane_d              [          POS_SELECT];
+  lane_t                            lane_q              [          POS_SELECT];
+  slot_kind_e                       slot_kind_q         [          POS_SELECT];
+  logic                             apply_q             [          POS_SELECT];
   table_kind_e                      table_kind;
   logic                             kind_present;
   table_cfg_t                       table_cfg;
@@ -116,24 +116,20 @@ module dtx_stage
   logic                             lpm_init_done;
 
   // Action selection
-  action_id_t                       action_id_q;
-  action_data_t                     action_data_q;
+  action_id_t                       select_action_id;
+  action_data_t                     select_action_data;
   slot_t                            engine_slot;
 
   // Stateful access
-  slot_t                            instr_slot;
+  slot_t                            select_slot;
   sf_index_src_e                    index_src;
   logic          [             1:0] index_hash;
   logic          [             5:0] index_lsb;
-  hashes_t                          instr_hash;
+  hashes_t                          select_hash;
   logic                             stateful_request;
   logic          [  SF_INDEX_W-1:0] stateful_index;
-  logic                             stateful_access_q;
-  logic          [  SF_BYTES_W-1:0] stateful_length_q;
-  logic          [            31:0] stateful_time_q;
-  sf_op_e                           engine_stateful_op;
-  logic          [ SF_RESULT_W-1:0] stateful_operand;
   sf_op_e                           stateful_op;
+  logic          [ SF_RESULT_W-1:0] stateful_operand;
   logic          [ SF_RESULT_W-1:0] stateful_result;
   logic                             stateful_read_valid;
   logic          [TOKEN_DATA_W-1:0] stateful_read_data;
@@ -415,31 +411,28 @@ module dtx_stage
     end
   end
 
-  // Advance the lane, adding hashes at the table position and read data at result select
+  // Advance the lane, adding hashes at the table position
   always_comb begin
     lane_d[POS_XBAR].slot = slot_i;
     lane_d[POS_XBAR].kind = table_kind;
     lane_d[POS_XBAR].cfg  = table_cfg;
     lane_d[POS_XBAR].hash = '0;
-    for (int p = 1; p <= POS_SELECT; p++) begin
+    for (int p = 1; p < POS_SELECT; p++) begin
       lane_d[p] = lane_q[p-1];
     end
     lane_d[POS_TABLE].hash = pipe_hash;
-    if (select_result.read_valid) begin
-      lane_d[POS_SELECT].slot.token.data = select_result.read_data;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int p = 0; p <= POS_SELECT; p++) begin
+      for (int p = 0; p < POS_SELECT; p++) begin
         slot_kind_q[p] <= SLOT_EMPTY;
         apply_q[p] <= 1'b0;
       end
     end else begin
       slot_kind_q[POS_XBAR] <= slot_i.kind;
       apply_q[POS_XBAR] <= apply_d;
-      for (int p = 1; p <= POS_SELECT; p++) begin
+      for (int p = 1; p < POS_SELECT; p++) begin
         slot_kind_q[p] <= slot_kind_q[p-1];
         apply_q[p] <= apply_q[p-1];
       end
@@ -447,69 +440,55 @@ module dtx_stage
   end
 
   always_ff @(posedge clk_i) begin
-    for (int p = 0; p <= POS_SELECT; p++) begin
+    for (int p = 0; p < POS_SELECT; p++) begin
       lane_q[p] <= lane_d[p];
     end
   end
 
   // Select the hit entry or the table default
-  always_ff @(posedge clk_i) begin
+  assign select_slot = lane_q[POS_SELECT-1].slot;
+  assign select_hash = lane_q[POS_SELECT-1].hash;
+
+  always_comb begin
     if (select_result.result_valid && select_result.hit) begin
-      action_id_q   <= select_result.action_id;
-      action_data_q <= select_result.action_data;
+      select_action_id   = select_result.action_id;
+      select_action_data = select_result.action_data;
     end else begin
-      action_id_q   <= lane_q[POS_SELECT-1].cfg.default_action;
-      action_data_q <= lane_q[POS_SELECT-1].cfg.default_data;
+      select_action_id   = lane_q[POS_SELECT-1].cfg.default_action;
+      select_action_data = lane_q[POS_SELECT-1].cfg.default_data;
     end
   end
 
-  // Take the stateful index from action data or a hash
-  assign instr_slot = lane_q[POS_SELECT].slot;
-  assign index_src  = lane_q[POS_SELECT].cfg.sf_index_src;
-  assign index_hash = lane_q[POS_SELECT].cfg.sf_hash;
-  assign index_lsb  = lane_q[POS_SELECT].cfg.sf_data_lsb;
-  assign instr_hash = lane_q[POS_SELECT].hash;
+  // Take the stateful index from action data or a hash. The index leaves result select
+  // unregistered, because the meters read at this position to give the refill multiply a
+  // cycle of its own before the compute.
+  assign index_src  = lane_q[POS_SELECT-1].cfg.sf_index_src;
+  assign index_hash = lane_q[POS_SELECT-1].cfg.sf_hash;
+  assign index_lsb  = lane_q[POS_SELECT-1].cfg.sf_data_lsb;
 
   always_comb begin
     stateful_request = 1'b0;
     stateful_index   = '0;
-    if (FEATURES.stateful && apply_q[POS_SELECT]) begin
+    if (FEATURES.stateful && apply_q[POS_SELECT-1]) begin
       unique case (index_src)
         SF_INDEX_DATA: begin
           stateful_request = 1'b1;
-          stateful_index   = SF_INDEX_W'(action_data_q >> index_lsb);
+          stateful_index   = SF_INDEX_W'(select_action_data >> index_lsb);
         end
         SF_INDEX_HASH: begin
           stateful_request = 1'b1;
-          stateful_index   = instr_hash[index_hash][SF_INDEX_W-1:0];
+          stateful_index   = select_hash[index_hash][SF_INDEX_W-1:0];
         end
         default: ;
       endcase
     end
   end
 
-  // Carry the packet length and timestamp to the stateful compute
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stateful_access_q <= 1'b0;
-    end else begin
-      stateful_access_q <= stateful_request;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    stateful_length_q <= instr_slot.meta.pkt_len;
-    stateful_time_q   <= instr_slot.meta.timestamp;
-  end
-
-  // A packet without an index runs no stateful operation and sees a zero result
-  assign stateful_op = stateful_access_q ? engine_stateful_op : SF_NOP;
-
   if (FEATURES.stateful) begin : g_stateful
     logic token_valid;
 
-    assign token_valid = (slot_kind_q[POS_SELECT] == SLOT_TOKEN) &&
-        (instr_slot.token.stage == stage_i);
+    assign token_valid = (slot_kind_q[POS_SELECT-1] == SLOT_TOKEN) &&
+        (select_slot.token.stage == stage_i);
 
     dtx_stateful u_stateful (
         .clk_i        (clk_i),
@@ -517,13 +496,13 @@ module dtx_stage
         .stage_i      (stage_i),
         .req_valid_i  (stateful_request),
         .req_index_i  (stateful_index),
+        .pkt_len_i    (select_slot.meta.pkt_len),
+        .timestamp_i  (select_slot.meta.timestamp),
         .op_i         (stateful_op),
         .operand_i    (stateful_operand),
-        .pkt_len_i    (stateful_length_q),
-        .timestamp_i  (stateful_time_q),
         .result_o     (stateful_result),
         .token_valid_i(token_valid),
-        .token_i      (instr_slot.token),
+        .token_i      (select_slot.token),
         .read_valid_o (stateful_read_valid),
         .read_data_o  (stateful_read_data),
         .init_done_o  (stateful_init_done)
@@ -531,18 +510,20 @@ module dtx_stage
   end else begin : g_no_stateful
     logic unused_stateful;
 
-    assign unused_stateful = ^{stateful_index, stateful_op, stateful_operand, stateful_length_q,
-                               stateful_time_q};
+    assign unused_stateful = ^{stateful_request, stateful_index, stateful_op, stateful_operand};
     assign stateful_result = '0;
     assign stateful_read_valid = 1'b0;
     assign stateful_read_data = '0;
     assign stateful_init_done = 1'b1;
   end
 
-  // Run the action
+  // Run the action, with the read data of a table token in the slot
   always_comb begin
-    engine_slot = instr_slot;
-    engine_slot.kind = slot_kind_q[POS_SELECT];
+    engine_slot = select_slot;
+    engine_slot.kind = slot_kind_q[POS_SELECT-1];
+    if (select_result.read_valid) begin
+      engine_slot.token.data = select_result.read_data;
+    end
   end
 
   dtx_action_engine u_action_engine (
@@ -551,14 +532,14 @@ module dtx_stage
       .stage_i           (stage_i),
       .cfg_write_i       (cfg_write_i),
       .slot_i            (engine_slot),
-      .apply_i           (apply_q[POS_SELECT]),
-      .action_id_i       (action_id_q),
-      .action_data_i     (action_data_q),
-      .hash_i            (instr_hash),
+      .apply_i           (apply_q[POS_SELECT-1]),
+      .action_id_i       (select_action_id),
+      .action_data_i     (select_action_data),
+      .hash_i            (select_hash),
       .stateful_i        (stateful_result[CONTAINER_MAX_W-1:0]),
       .read_valid_i      (stateful_read_valid),
       .read_data_i       (stateful_read_data),
-      .stateful_op_o     (engine_stateful_op),
+      .stateful_op_o     (stateful_op),
       .stateful_operand_o(stateful_operand),
       .slot_o            (slot_o)
   );
@@ -599,7 +580,8 @@ module dtx_stage
       lpm_result.read_valid |-> (slot_kind_q[POS_SELECT-1] == SLOT_TOKEN) && (lane_q[POS_SELECT-1].slot.token.op == TOK_LPM_READ))
   `DTX_ASSERT(OneResultAtSelect, !(lpm_result.result_valid && far_result.result_valid))
   `DTX_ASSERT(OneReadAtSelect, !(lpm_result.read_valid && far_result.read_valid))
-  `DTX_ASSERT(StatefulOnlyForPackets, stateful_request |-> (slot_kind_q[POS_SELECT] == SLOT_PACKET))
+  `DTX_ASSERT(StatefulOnlyForPackets,
+              stateful_request |-> (slot_kind_q[POS_SELECT-1] == SLOT_PACKET))
   `DTX_ASSERT_KNOWN(StatefulRequestKnown, stateful_request)
 
 endmodule

@@ -16,10 +16,10 @@ module dtx_stateful
     input  stage_t                    stage_i,
     input  logic                      req_valid_i,
     input  logic   [  SF_INDEX_W-1:0] req_index_i,
-    input  sf_op_e                    op_i,
-    input  logic   [ SF_RESULT_W-1:0] operand_i,
     input  logic   [  SF_BYTES_W-1:0] pkt_len_i,
     input  logic   [            31:0] timestamp_i,
+    input  sf_op_e                    op_i,
+    input  logic   [ SF_RESULT_W-1:0] operand_i,
     output logic   [ SF_RESULT_W-1:0] result_o,
     input  logic                      token_valid_i,
     input  token_t                    token_i,
@@ -28,26 +28,26 @@ module dtx_stateful
     output logic                      init_done_o
 );
 
-  // Token decode at position 7
+  // Token decode at position 6
   logic               stateful_token;
-  logic               reg_write7;
-  logic               reg_read7;
-  logic               counter_write7;
-  logic               counter_read7;
-  logic               meter_write7;
-  logic               meter_read7;
-  logic [INDEX_W-1:0] index7;
+  logic               reg_write6;
+  logic               reg_read6;
+  logic               counter_write6;
+  logic               counter_read6;
+  logic               meter_write6;
+  logic               meter_read6;
+  logic [INDEX_W-1:0] index6;
 
   assign stateful_token = token_valid_i && (token_i.stage == stage_i) &&
       (token_i.op inside {TOK_REG_WRITE, TOK_REG_READ, TOK_COUNTER_WRITE, TOK_COUNTER_READ,
                           TOK_METER_WRITE, TOK_METER_READ});
-  assign reg_write7 = stateful_token && (token_i.op == TOK_REG_WRITE);
-  assign reg_read7 = stateful_token && (token_i.op == TOK_REG_READ);
-  assign counter_write7 = stateful_token && (token_i.op == TOK_COUNTER_WRITE);
-  assign counter_read7 = stateful_token && (token_i.op == TOK_COUNTER_READ);
-  assign meter_write7 = stateful_token && (token_i.op == TOK_METER_WRITE);
-  assign meter_read7 = stateful_token && (token_i.op == TOK_METER_READ);
-  assign index7 = stateful_token ? token_i.addr[INDEX_W-1:0] : req_index_i[INDEX_W-1:0];
+  assign reg_write6 = stateful_token && (token_i.op == TOK_REG_WRITE);
+  assign reg_read6 = stateful_token && (token_i.op == TOK_REG_READ);
+  assign counter_write6 = stateful_token && (token_i.op == TOK_COUNTER_WRITE);
+  assign counter_read6 = stateful_token && (token_i.op == TOK_COUNTER_READ);
+  assign meter_write6 = stateful_token && (token_i.op == TOK_METER_WRITE);
+  assign meter_read6 = stateful_token && (token_i.op == TOK_METER_READ);
+  assign index6 = stateful_token ? token_i.addr[INDEX_W-1:0] : req_index_i[INDEX_W-1:0];
 
   // Clear every array after reset
   logic               init_active_q;
@@ -67,52 +67,90 @@ module dtx_stateful
 
   assign init_done_o = !init_active_q;
 
+  // Position 7 registers
+  logic                               packet7_q;
+  logic                               reg_write7_q;
+  logic                               reg_read7_q;
+  logic                               counter_write7_q;
+  logic                               counter_read7_q;
+  logic                               meter_read7_q;
+  logic           [      INDEX_W-1:0] index7_q;
+  logic           [METER_ENTRY_W-1:0] token_data7_q;
+  logic           [   SF_BYTES_W-1:0] length7_q;
+  meter_time_t                        time7_q;
+
   // Position 8 registers
-  logic                             packet8_q;
-  logic                             reg_write8_q;
-  logic                             reg_read8_q;
-  logic                             counter_write8_q;
-  logic                             counter_read8_q;
-  logic                             meter_read8_q;
-  logic           [    INDEX_W-1:0] index8_q;
-  logic           [ 2*SF_REG_W-1:0] token_data8_q;
-  logic                             reg_forward1_q;
-  logic                             reg_forward2_q;
-  logic                             counter_forward1_q;
-  logic                             counter_forward2_q;
+  logic                               packet8_q;
+  logic                               reg_write8_q;
+  logic                               reg_read8_q;
+  logic                               counter_write8_q;
+  logic                               counter_read8_q;
+  logic                               meter_read8_q;
+  logic           [      INDEX_W-1:0] index8_q;
+  logic           [   2*SF_REG_W-1:0] token_data8_q;
+  logic           [   SF_BYTES_W-1:0] length8_q;
+  logic                               reg_forward1_q;
+  logic                               reg_forward2_q;
+  logic                               counter_forward1_q;
+  logic                               counter_forward2_q;
 
   // Position 9 registers
-  logic                             packet9_q;
-  logic                             meter_execute9_q;
-  logic                             reg_writer9_q;
-  logic                             counter_writer9_q;
-  logic                             read9_q;
-  logic                             meter_read9_q;
-  logic           [    INDEX_W-1:0] index9_q;
-  logic           [   SF_REG_W-1:0] reg_value9_q;
-  counter_entry_t                   counter_value9_q;
-  logic           [SF_RESULT_W-1:0] result9_q;
-  logic           [ 2*SF_REG_W-1:0] read_data9_q;
+  logic                               packet9_q;
+  logic                               reg_writer9_q;
+  logic                               counter_writer9_q;
+  logic                               read9_q;
+  logic           [      INDEX_W-1:0] index9_q;
+  logic           [     SF_REG_W-1:0] reg_value9_q;
+  counter_entry_t                     counter_value9_q;
+  logic           [  SF_RESULT_W-1:0] result9_q;
+  logic           [METER_ENTRY_W-1:0] read_data9_q;
 
   // Position 10 registers
-  logic                             reg_writer10_q;
-  logic                             counter_writer10_q;
-  logic           [    INDEX_W-1:0] index10_q;
-  logic           [   SF_REG_W-1:0] reg_value10_q;
-  counter_entry_t                   counter_value10_q;
+  logic                               reg_writer10_q;
+  logic                               counter_writer10_q;
+  logic           [      INDEX_W-1:0] index10_q;
+  logic           [     SF_REG_W-1:0] reg_value10_q;
+  counter_entry_t                     counter_value10_q;
 
-  // Read the arrays at position 7
-  logic                             array_read7;
-  logic           [   SF_REG_W-1:0] reg_rdata;
-  counter_entry_t                   counter_rdata;
-  logic                             reg_ram_write;
-  logic           [    INDEX_W-1:0] reg_ram_waddr;
-  logic           [   SF_REG_W-1:0] reg_ram_wdata;
-  logic                             counter_ram_write;
-  logic           [    INDEX_W-1:0] counter_ram_waddr;
-  counter_entry_t                   counter_ram_wdata;
+  // Carry the slot to position 7
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      packet7_q        <= 1'b0;
+      reg_write7_q     <= 1'b0;
+      reg_read7_q      <= 1'b0;
+      counter_write7_q <= 1'b0;
+      counter_read7_q  <= 1'b0;
+      meter_read7_q    <= 1'b0;
+    end else begin
+      packet7_q        <= req_valid_i;
+      reg_write7_q     <= reg_write6;
+      reg_read7_q      <= reg_read6;
+      counter_write7_q <= counter_write6;
+      counter_read7_q  <= counter_read6;
+      meter_read7_q    <= meter_read6;
+    end
+  end
 
-  assign array_read7 = req_valid_i || reg_write7 || reg_read7 || counter_write7 || counter_read7;
+  always_ff @(posedge clk_i) begin
+    index7_q      <= index6;
+    token_data7_q <= token_i.data[METER_ENTRY_W-1:0];
+    length7_q     <= pkt_len_i;
+    time7_q       <= timestamp_i;
+  end
+
+  // Read the register and counter arrays at position 7
+  logic                          array_read7;
+  logic           [SF_REG_W-1:0] reg_rdata;
+  counter_entry_t                counter_rdata;
+  logic                          reg_ram_write;
+  logic           [ INDEX_W-1:0] reg_ram_waddr;
+  logic           [SF_REG_W-1:0] reg_ram_wdata;
+  logic                          counter_ram_write;
+  logic           [ INDEX_W-1:0] counter_ram_waddr;
+  counter_entry_t                counter_ram_wdata;
+
+  assign array_read7 = packet7_q || reg_write7_q || reg_read7_q || counter_write7_q ||
+      counter_read7_q;
 
   dtx_ram_1r1w #(
       .WIDTH(SF_REG_W),
@@ -123,7 +161,7 @@ module dtx_stateful
       .waddr_i(reg_ram_waddr),
       .wdata_i(reg_ram_wdata),
       .read_i (array_read7),
-      .raddr_i(index7),
+      .raddr_i(index7_q),
       .rdata_o(reg_rdata)
   );
 
@@ -136,9 +174,14 @@ module dtx_stateful
       .waddr_i(counter_ram_waddr),
       .wdata_i(counter_ram_wdata),
       .read_i (array_read7),
-      .raddr_i(index7),
+      .raddr_i(index7_q),
       .rdata_o(counter_rdata)
   );
+
+  // Run the operation only for a packet with an index
+  sf_op_e op8;
+
+  assign op8 = packet8_q ? op_i : SF_NOP;
 
   // Select forwarding sources one cycle early
   logic reg_writer8;
@@ -162,22 +205,23 @@ module dtx_stateful
       counter_forward1_q <= 1'b0;
       counter_forward2_q <= 1'b0;
     end else begin
-      packet8_q          <= req_valid_i;
-      reg_write8_q       <= reg_write7;
-      reg_read8_q        <= reg_read7;
-      counter_write8_q   <= counter_write7;
-      counter_read8_q    <= counter_read7;
-      meter_read8_q      <= meter_read7;
-      reg_forward1_q     <= reg_writer8 && (index8_q == index7);
-      reg_forward2_q     <= reg_writer9_q && (index9_q == index7);
-      counter_forward1_q <= counter_writer8 && (index8_q == index7);
-      counter_forward2_q <= counter_writer9_q && (index9_q == index7);
+      packet8_q          <= packet7_q;
+      reg_write8_q       <= reg_write7_q;
+      reg_read8_q        <= reg_read7_q;
+      counter_write8_q   <= counter_write7_q;
+      counter_read8_q    <= counter_read7_q;
+      meter_read8_q      <= meter_read7_q;
+      reg_forward1_q     <= reg_writer8 && (index8_q == index7_q);
+      reg_forward2_q     <= reg_writer9_q && (index9_q == index7_q);
+      counter_forward1_q <= counter_writer8 && (index8_q == index7_q);
+      counter_forward2_q <= counter_writer9_q && (index9_q == index7_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    index8_q      <= index7;
-    token_data8_q <= token_i.data[2*SF_REG_W-1:0];
+    index8_q      <= index7_q;
+    token_data8_q <= token_data7_q[2*SF_REG_W-1:0];
+    length8_q     <= length7_q;
   end
 
   // Current values at position 8
@@ -210,7 +254,7 @@ module dtx_stateful
     if (reg_write8_q) begin
       reg_next = token_data8_q[SF_REG_W-1:0];
     end else begin
-      unique case (op_i)
+      unique case (op8)
         SF_REG_WRITE: reg_next = operand_i;
         SF_REG_ADD: reg_next = reg_current + operand_i;
         SF_REG_MIN: reg_next = (operand_i < reg_current) ? operand_i : reg_current;
@@ -233,49 +277,74 @@ module dtx_stateful
       counter_next = token_data8_q;
     end else begin
       counter_next.packets = counter_current.packets + 1'b1;
-      counter_next.bytes   = counter_current.bytes + SF_COUNTER_W'(pkt_len_i);
+      counter_next.bytes   = counter_current.bytes + SF_COUNTER_W'(length8_q);
     end
   end
 
+  // Meters, read at position 6 so that the refill multiply has its own cycle
+  meter_color_e meter_color;
+  meter_entry_t meter_entry;
+  logic         meter_execute8;
+
+  dtx_stateful_meter #(
+      .ENTRIES(METER_ENTRIES)
+  ) u_meter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_i       (init_active_q),
+      .init_index_i (init_index_q[METER_INDEX_W-1:0]),
+      .lookup_i     (req_valid_i),
+      .token_write_i(meter_write6),
+      .token_read_i (meter_read6),
+      .index_i      (index6[METER_INDEX_W-1:0]),
+      .token_entry_i(meter_entry_t'(token_data7_q)),
+      .time_i       (time7_q),
+      .execute_i    (op_i inside {SF_METER, SF_METER_AWARE}),
+      .aware_i      (op_i == SF_METER_AWARE),
+      .color_i      (operand_i[1:0]),
+      .bytes_i      (length8_q),
+      .color_o      (meter_color),
+      .entry_o      (meter_entry)
+  );
+
+  assign meter_execute8 = packet8_q && (op_i inside {SF_METER, SF_METER_AWARE});
+
   // Result and read data for position 9
-  logic [SF_RESULT_W-1:0] result8;
-  logic [ 2*SF_REG_W-1:0] read_data8;
-  logic                   meter_execute8;
+  logic [  SF_RESULT_W-1:0] result8;
+  logic [METER_ENTRY_W-1:0] read_data8;
 
   always_comb begin
     result8 = '0;
-    if (op_i inside {SF_REG_READ, SF_REG_WRITE, SF_REG_ADD, SF_REG_MIN, SF_REG_MAX,
-                     SF_REG_CWRITE}) begin
+    if (meter_execute8) begin
+      result8 = SF_RESULT_W'(meter_color);
+    end else if (op8 inside {SF_REG_READ, SF_REG_WRITE, SF_REG_ADD, SF_REG_MIN, SF_REG_MAX,
+                             SF_REG_CWRITE}) begin
       result8 = reg_next;
-    end else if (op_i == SF_COUNT) begin
+    end else if (op8 == SF_COUNT) begin
       result8 = counter_next.packets;
     end
 
     read_data8 = '0;
     if (reg_read8_q) begin
-      read_data8 = {{SF_REG_W{1'b0}}, reg_current};
+      read_data8 = METER_ENTRY_W'(reg_current);
     end else if (counter_read8_q) begin
-      read_data8 = counter_current;
+      read_data8 = METER_ENTRY_W'(counter_current);
+    end else if (meter_read8_q) begin
+      read_data8 = meter_entry;
     end
   end
-
-  assign meter_execute8 = packet8_q && (op_i inside {SF_METER, SF_METER_AWARE});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       packet9_q         <= 1'b0;
-      meter_execute9_q  <= 1'b0;
       reg_writer9_q     <= 1'b0;
       counter_writer9_q <= 1'b0;
       read9_q           <= 1'b0;
-      meter_read9_q     <= 1'b0;
     end else begin
       packet9_q         <= packet8_q;
-      meter_execute9_q  <= meter_execute8;
       reg_writer9_q     <= reg_writer8;
       counter_writer9_q <= counter_writer8;
       read9_q           <= reg_read8_q || counter_read8_q || meter_read8_q;
-      meter_read9_q     <= meter_read8_q;
     end
   end
 
@@ -321,35 +390,10 @@ module dtx_stateful
     counter_value10_q <= counter_value9_q;
   end
 
-  // Meters
-  meter_color_e meter_color;
-  meter_entry_t meter_entry;
-
-  dtx_stateful_meter #(
-      .ENTRIES(METER_ENTRIES)
-  ) u_meter (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .init_i       (init_active_q),
-      .init_index_i (init_index_q[METER_INDEX_W-1:0]),
-      .lookup_i     (req_valid_i),
-      .token_write_i(meter_write7),
-      .token_read_i (meter_read7),
-      .index_i      (index7[METER_INDEX_W-1:0]),
-      .token_entry_i(meter_entry_t'(token_i.data[METER_ENTRY_W-1:0])),
-      .execute_i    (op_i inside {SF_METER, SF_METER_AWARE}),
-      .aware_i      (op_i == SF_METER_AWARE),
-      .color_i      (operand_i[1:0]),
-      .bytes_i      (pkt_len_i),
-      .time_i       (timestamp_i),
-      .color_o      (meter_color),
-      .entry_o      (meter_entry)
-  );
-
-  // Outputs at position 9
-  assign result_o = meter_execute9_q ? SF_RESULT_W'(meter_color) : result9_q;
+  // Outputs at position 9, all from registers
+  assign result_o = result9_q;
   assign read_valid_o = read9_q;
-  assign read_data_o = meter_read9_q ? TOKEN_DATA_W'(meter_entry) : TOKEN_DATA_W'(read_data9_q);
+  assign read_data_o = TOKEN_DATA_W'(read_data9_q);
 
   // Tie off fields that no array uses
   logic unused_inputs;

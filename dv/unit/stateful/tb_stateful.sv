@@ -95,6 +95,7 @@ module tb_stateful;
   stateful_model        model;
   slot_t                prev1;
   slot_t                prev2;
+  slot_t                prev3;
   bit            [31:0] time_base;
   int unsigned          cycle;
   int                   errors;
@@ -191,15 +192,16 @@ module tb_stateful;
 
   // Drain the pipeline so every issued slot is checked
   function automatic void drain();
-    idle(3);
+    idle(4);
   endfunction
 
-  // Drive the queued slots, one per cycle at position 7
+  // Drive the queued slots, one per cycle at position 6, with the operation two cycles later
   task automatic flush();
     slot_t s;
     while (pending.size() != 0) begin
       s = pending.pop_front();
-      check(prev2);
+      check(prev3);
+      prev3 = prev2;
       prev2 = prev1;
       prev1 = s;
 
@@ -217,10 +219,10 @@ module tb_stateful;
           $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
         };
       end
-      op = prev2.kind == KIND_PACKET ? prev2.op : sf_op_e'($urandom_range(0, 9));
-      operand = prev2.kind == KIND_PACKET ? prev2.operand : {$urandom, $urandom};
-      pkt_len = prev2.kind == KIND_PACKET ? prev2.length : 16'($urandom);
-      timestamp = time_base + cycle;
+      op = prev3.kind == KIND_PACKET ? prev3.op : sf_op_e'($urandom_range(0, 9));
+      operand = prev3.kind == KIND_PACKET ? prev3.operand : {$urandom, $urandom};
+      pkt_len = s.kind == KIND_PACKET ? s.length : 16'($urandom);
+      timestamp = time_base + cycle + 1;
 
       @(negedge clk);
       cycle++;
@@ -238,6 +240,7 @@ module tb_stateful;
     rst_n = 1'b1;
     prev1 = empty_slot();
     prev2 = empty_slot();
+    prev3 = empty_slot();
     model.clear();
     waited = 0;
     while (!init_done) begin
@@ -693,6 +696,7 @@ module tb_stateful;
     model = new();
     prev1 = empty_slot();
     prev2 = empty_slot();
+    prev3 = empty_slot();
     req_valid = 1'b0;
     token_valid = 1'b0;
     token = '0;
