@@ -13,7 +13,7 @@ LINT_FLAGS := --lint-only -Wall $(DTX_ROOT)/rtl/lint/verilator.vlt
 UNIT_TESTS := frontend parser reorder config hash exact ternary lpm stateful stage deparser output
 
 .PHONY: all lint test unit top top-full elab elab-ingress elab-egress model formal mutants synth clean
-SYN_BLOCKS := stage deparser output parser
+SYN_BLOCKS := frontend entry config stage-exact stage-lpm stage-ternary deparser output parser
 
 all: lint test elab
 
@@ -61,20 +61,14 @@ elab-egress:
 formal:
 	@BUILD_DIR=$(BUILD)/formal bash formal/run.sh
 
-# Synthesize and time each block on ASAP7 at 320 MHz, outside CI
-synth: $(addprefix synth-,$(SYN_BLOCKS))
+# Synthesize and time each unit on ASAP7 at 320 MHz, one run at a time, outside CI
+synth:
+	@for unit in $(SYN_BLOCKS); do $(MAKE) --no-print-directory synth-$$unit || exit 1; done
+	@python3 syn/summary.py --collect $(BUILD)/syn --units $(SYN_BLOCKS)
 
-synth-stage:
-	BUILD_DIR=$(BUILD)/syn bash syn/run.sh stage
-
-synth-deparser:
-	BUILD_DIR=$(BUILD)/syn bash syn/run.sh deparser
-
-synth-output:
-	BUILD_DIR=$(BUILD)/syn bash syn/run.sh output
-
-synth-parser:
-	BUILD_DIR=$(BUILD)/syn bash syn/run.sh parser
+.PHONY: $(addprefix synth-,$(SYN_BLOCKS))
+$(addprefix synth-,$(SYN_BLOCKS)): synth-%:
+	BUILD_DIR=$(BUILD)/syn bash syn/run.sh $*
 
 # Protocol models, outside CI
 model:

@@ -34,8 +34,116 @@ proc report_corners { suffix } {
   }
 }
 
+# Find the first cells that are not buffers ahead of an input or behind an output.
+# Inverters are passed as well, because every ASAP7 flip-flop drives an inverted output.
+proc boundary_cells { port direction } {
+  set found {}
+  set seen [dict create]
+  set frontier [list $port]
+  while { [llength $frontier] > 0 } {
+    set next {}
+    foreach item $frontier {
+      if { $direction eq "input" } {
+        set cells [get_fanout -from $item -flat -only_cells -levels 1]
+      } else {
+        set cells [get_fanin -to $item -flat -only_cells -levels 1]
+      }
+      foreach cell $cells {
+        set name [get_full_name $cell]
+        if { $name eq "" || [dict exists $seen $name] } {
+          continue
+        }
+        dict set seen $name 1
+        set library_cell [get_property $cell liberty_cell]
+        if { [$library_cell is_buffer] || [$library_cell is_inverter] } {
+          set far [expr { $direction eq "input" ? "output" : "input" }]
+          lappend next [get_pins -of_objects $cell -filter "direction==$far"]
+        } else {
+          lappend found $cell
+        }
+      }
+    }
+    set frontier $next
+  }
+  return $found
+}
+
+# Classify every port bit as registered, logic, feedthrough, constant or unused
+proc report_boundary { report } {
+  set registers [dict create]
+  foreach cell [all_registers -cells] {
+    dict set registers [get_full_name $cell] 1
+  }
+  set buses [dict create]
+  foreach direction { input output } {
+    if { $direction eq "input" } {
+      set ports [all_inputs -no_clocks]
+    } else {
+      set ports [all_outputs]
+    }
+    foreach port $ports {
+      set name [get_full_name $port]
+      if { $name eq "rst_ni" } {
+        continue
+      }
+      set kind registered
+      set cells [boundary_cells $port $direction]
+      foreach cell $cells {
+        if { [dict exists $registers [get_full_name $cell]] } {
+          continue
+        }
+        if { [string match "TIE*" [get_property $cell ref_name]] } {
+          set kind constant
+        } else {
+          set kind logic
+          break
+        }
+      }
+      if { [llength $cells] == 0 } {
+        if { $direction eq "input" } {
+          set kind unused
+        } else {
+          foreach start [get_fanin -to $port -flat -startpoints_only] {
+            if { [get_property $start is_port] } {
+              set kind feedthrough
+            }
+          }
+        }
+      }
+      regsub {\[[0-9]+\]$} $name "" bus
+      dict incr buses "$direction $bus $kind"
+    }
+  }
+  set fh [open $report w]
+  foreach key [lsort [dict keys $buses]] {
+    lassign $key direction bus kind
+    puts $fh [format "boundary %-6s %-28s %-11s %d" $direction $bus $kind [dict get $buses $key]]
+  }
+
+  # Give the worst slack of each kind of path that crosses the boundary
+  set groups [list input_to_register [list -from [all_inputs -no_clocks] -to [all_registers -data_pins]] \
+    register_to_output [list -from [all_registers -clock_pins] -to [all_outputs]] \
+    input_to_output [list -from [all_inputs -no_clocks] -to [all_outputs]]]
+  foreach corner $::env(CORNERS) {
+    foreach { group selection } $groups {
+      set ends [find_timing_paths {*}$selection -scenes $corner -path_delay max -group_path_count 1]
+      if { [llength $ends] == 0 } {
+        puts $fh "boundary $corner $group none"
+      } else {
+        set worst [lindex $ends 0]
+        puts $fh [format "boundary %s %s worst_slack %.1f from %s to %s" $corner $group \
+          [get_property $worst slack] [get_full_name [get_property $worst startpoint]] \
+          [get_full_name [get_property $worst endpoint]]]
+      }
+    }
+  }
+  close $fh
+}
+
 # Report the netlist as synthesized
 report_corners ""
+puts "timing: boundary"
+report_boundary $::env(REPORTS_DIR)/synth_boundary.rpt
 
 # Buffer high-fanout nets as the floorplan step would, then report the logic depth
 # that remains, because Yosys leaves every net unbuffered
