@@ -86,7 +86,8 @@ module dtx_output
   logic [NUM_SOURCES-1:0][AXIS_DATA_W-1:0] word;
   logic [NUM_SOURCES-1:0] word_pop;
   logic [NUM_SOURCES-1:0] hdr_read;
-  logic [NUM_SOURCES-1:0][HDR_ROW_W-1:0] hdr_read_row;
+  logic [NUM_SOURCES-1:0] hdr_start;
+  logic [NUM_SOURCES-1:0][HDR_ROW_W-1:0] hdr_start_row;
   logic [NUM_SOURCES-1:0][AXIS_DATA_W-1:0] hdr_read_data;
   logic [NUM_SOURCES-1:0][HDR_ROWS_W:0] hdr_sent_rows;
   logic [NUM_SOURCES-1:0] beat_valid;
@@ -156,7 +157,8 @@ module dtx_output
       dest = DEST_STREAM;
     end
 
-    trunc_hit = (BUILD == BUILD_EGRESS) && (dest == DEST_STREAM) &&
+    // Cut punted packets too, so that the punt stream shows the egress bytes
+    trunc_hit = (BUILD == BUILD_EGRESS) && (dest != DEST_NONE) &&
         (deparsed_q.meta.trunc_len != '0) && (deparsed_q.meta.trunc_len < full_len);
   end
 
@@ -271,15 +273,16 @@ module dtx_output
     dtx_output_hdr_buffer #(
         .ROWS(HDR_BUFFER_ROWS)
     ) u_hdr_buffer (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .write_i     (deparsed_q.valid && write_src == 2'(s)),
-        .write_row_i (hdr_write_row_q[s]),
-        .write_rows_i(write_rows),
-        .write_data_i(deparsed_q.bytes),
-        .read_i      (hdr_read[s]),
-        .read_row_i  (hdr_read_row[s]),
-        .read_data_o (hdr_read_data[s])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .write_i         (deparsed_q.valid && write_src == 2'(s)),
+        .write_row_i     (hdr_write_row_q[s]),
+        .write_rows_i    (write_rows),
+        .write_data_i    (deparsed_q.bytes),
+        .read_start_i    (hdr_start[s]),
+        .read_start_row_i(hdr_start_row[s]),
+        .read_i          (hdr_read[s]),
+        .read_data_o     (hdr_read_data[s])
     );
 
     dtx_output_queue #(
@@ -329,8 +332,9 @@ module dtx_output
         .word_valid_i   (word_valid[s]),
         .word_i         (word[s]),
         .word_pop_o     (word_pop[s]),
+        .hdr_start_o    (hdr_start[s]),
+        .hdr_start_row_o(hdr_start_row[s]),
         .hdr_read_o     (hdr_read[s]),
-        .hdr_read_row_o (hdr_read_row[s]),
         .hdr_read_data_i(hdr_read_data[s]),
         .hdr_sent_rows_o(hdr_sent_rows[s]),
         .beat_valid_o   (beat_valid[s]),

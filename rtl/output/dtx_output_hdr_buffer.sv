@@ -20,9 +20,10 @@ module dtx_output_hdr_buffer
     input logic [     HDR_ROWS_W-1:0] write_rows_i,
     input logic [8*HDR_MAX_BYTES-1:0] write_data_i,
 
-    // One row per cycle
+    // One row per cycle from a start row
+    input  logic                   read_start_i,
+    input  logic [      ROW_W-1:0] read_start_row_i,
     input  logic                   read_i,
-    input  logic [      ROW_W-1:0] read_row_i,
     output logic [AXIS_DATA_W-1:0] read_data_o
 );
 
@@ -30,6 +31,9 @@ module dtx_output_hdr_buffer
   logic [HDR_BANKS-1:0][BANK_ADDR_W-1:0] bank_waddr;
   logic [HDR_BANKS-1:0][AXIS_DATA_W-1:0] bank_wdata;
   logic [HDR_BANKS-1:0][AXIS_DATA_W-1:0] bank_rdata;
+  logic [HDR_BANK_W-1:0] read_next_bank_q;
+  logic [HDR_BANKS-1:0][BANK_ADDR_W-1:0] read_first_addr;
+  logic [HDR_BANKS-1:0][BANK_ADDR_W-1:0] read_addr_q;
   logic [HDR_BANK_W-1:0] read_bank_q;
 
   // Spread the header rows over the banks
@@ -57,18 +61,48 @@ module dtx_output_hdr_buffer
         .write_i(bank_write[bank]),
         .waddr_i(bank_waddr[bank]),
         .wdata_i(bank_wdata[bank]),
-        .read_i (read_i && (read_row_i[HDR_BANK_W-1:0] == HDR_BANK_W'(bank))),
-        .raddr_i(read_row_i[ROW_W-1:HDR_BANK_W]),
+        .read_i (read_i && (read_next_bank_q == HDR_BANK_W'(bank))),
+        .raddr_i(read_addr_q[bank]),
         .rdata_o(bank_rdata[bank])
     );
   end
 
-  // Select the bank read in the previous cycle
+  // Find the first header row that falls in each bank
+  always_comb begin
+    for (int bank = 0; bank < HDR_BANKS; bank++) begin
+      logic [HDR_BANK_W-1:0] slot;
+      slot = HDR_BANK_W'(bank) - read_start_row_i[HDR_BANK_W-1:0];
+      read_first_addr[bank] = BANK_ADDR_W'((read_start_row_i + ROW_W'(slot)) >> HDR_BANK_W);
+    end
+  end
+
+  // Keep a read address per bank. One shared row register would drive the address pins of
+  // every macro in the buffer, which fails timing before buffering.
+  for (genvar bank = 0; bank < HDR_BANKS; bank++) begin : gen_read_addr
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_addr_q[bank] <= '0;
+      end else if (read_start_i) begin
+        read_addr_q[bank] <= read_first_addr[bank];
+      end else if (read_i && read_next_bank_q == HDR_BANK_W'(bank)) begin
+        read_addr_q[bank] <= read_addr_q[bank] + 1'b1;
+      end
+    end
+  end
+
+  // Step through the banks and select the one read in the previous cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_bank_q <= '0;
-    end else if (read_i) begin
-      read_bank_q <= read_row_i[HDR_BANK_W-1:0];
+      read_next_bank_q <= '0;
+      read_bank_q      <= '0;
+    end else begin
+      if (read_i) begin
+        read_next_bank_q <= read_next_bank_q + 1'b1;
+        read_bank_q      <= read_next_bank_q;
+      end
+      if (read_start_i) begin
+        read_next_bank_q <= read_start_row_i[HDR_BANK_W-1:0];
+      end
     end
   end
 

@@ -21,8 +21,9 @@ module dtx_output_rejoin
     output logic                    word_pop_o,
 
     // Header buffer
+    output logic                   hdr_start_o,
+    output logic [  HDR_ROW_W-1:0] hdr_start_row_o,
     output logic                   hdr_read_o,
-    output logic [  HDR_ROW_W-1:0] hdr_read_row_o,
     input  logic [AXIS_DATA_W-1:0] hdr_read_data_i,
     output logic [   HDR_ROWS_W:0] hdr_sent_rows_o,
 
@@ -46,7 +47,6 @@ module dtx_output_rejoin
   logic [HDR_LEN_W-1:0] hdr_left_q;
   out_len_t out_left_q;
   row_count_t words_left_q;
-  logic [HDR_ROW_W-1:0] hdr_row_q;
   logic [AXIS_DATA_W-1:0] prev_word_q;
 
   // Merge stage
@@ -89,7 +89,8 @@ module dtx_output_rejoin
   assign plan_pop_o = load;
   assign word_pop_o = issue && need_word;
   assign hdr_read_o = issue && hdr_beat;
-  assign hdr_read_row_o = hdr_row_q;
+  assign hdr_start_o = load;
+  assign hdr_start_row_o = HDR_ROW_W'(plan_i.hdr_start);
 
   // Return header rows once the last one has been read
   assign free_now = issue && !hdr_freed_q && (last || hdr_left_q <= HDR_LEN_W'(BEAT_BYTES));
@@ -135,7 +136,6 @@ module dtx_output_rejoin
       hdr_left_q   <= '0;
       out_left_q   <= '0;
       words_left_q <= '0;
-      hdr_row_q    <= '0;
     end else begin
       if (issue) begin
         first_q    <= 1'b0;
@@ -143,9 +143,6 @@ module dtx_output_rejoin
         out_left_q <= out_left_q - out_len_t'(keep_bytes);
         if (need_word) begin
           words_left_q <= words_left_q - 1'b1;
-        end
-        if (hdr_beat) begin
-          hdr_row_q <= hdr_row_q + 1'b1;
         end
         if (free_now) begin
           hdr_freed_q <= 1'b1;
@@ -162,7 +159,6 @@ module dtx_output_rejoin
         hdr_left_q   <= plan_i.hdr_len;
         out_left_q   <= plan_i.out_len;
         words_left_q <= plan_i.words;
-        hdr_row_q    <= HDR_ROW_W'(plan_i.hdr_start);
       end
     end
   end

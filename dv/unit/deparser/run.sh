@@ -6,7 +6,7 @@ here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 export DTX_ROOT="${DTX_ROOT:-$(cd "${here}/../../.." && pwd)}"
 build="${BUILD_DIR:-/work/build/deparser}"
 seed="${SEED:-1}"
-jobs="$(nproc 2>/dev/null || echo 2)"
+jobs=2
 
 mkdir -p "${build}"
 echo "building in ${build}"

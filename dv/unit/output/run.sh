@@ -18,7 +18,7 @@ for build in "${BUILDS[@]}"; do
   echo "Building output testbench (${build}) in ${obj}"
   mkdir -p "${obj}"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style ${define} \
-      -O2 -j 0 --top-module tb_output -Mdir "${obj}" \
+      -O2 -j 2 --top-module tb_output -Mdir "${obj}" \
       -f "${DTX_ROOT}/rtl/common.f" -f "${DTX_ROOT}/rtl/frontend/frontend.f" \
       -f "${DTX_ROOT}/rtl/output/output.f" \
       "${HERE}/tb_output.sv" > "${obj}/build.log" 2>&1; then
