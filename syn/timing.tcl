@@ -43,12 +43,19 @@ proc boundary_cells { port direction } {
   while { [llength $frontier] > 0 } {
     set next {}
     foreach item $frontier {
-      if { $direction eq "input" } {
-        set cells [get_fanout -from $item -flat -only_cells -levels 1]
+      if { $item eq $port } {
+        set net [get_nets -quiet [get_full_name $port]]
       } else {
-        set cells [get_fanin -to $item -flat -only_cells -levels 1]
+        set net [get_nets -quiet -of_objects $item]
       }
-      foreach cell $cells {
+      if { $net eq "" } {
+        continue
+      }
+      foreach pin [get_pins -of_objects $net -filter "direction==$direction"] {
+        set cell [get_cells -quiet -of_objects $pin]
+        if { $cell eq "" } {
+          continue
+        }
         set name [get_full_name $cell]
         if { $name eq "" || [dict exists $seen $name] } {
           continue
