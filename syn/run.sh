@@ -34,11 +34,21 @@ case "${block}" in
     lists="rtl/common.f rtl/output/output.f"
     params=""
     ;;
+  parser_table)
+    top=dtx_parse_state_table
+    lists="rtl/common.f rtl/parser/parser.f"
+    params=""
+    ;;
+  parser_engine)
+    # One engine with its own state table port
+    top=dtx_parser
+    lists="rtl/common.f rtl/parser/parser.f"
+    params="ENGINES 1"
+    ;;
   parser)
     top=dtx_parser
     lists="rtl/common.f rtl/parser/parser.f"
-    # One engine with the shared state table
-    params="ENGINES 1"
+    params=""
     ;;
   ingress | egress)
     top="dtx_${block}_top"

@@ -18,21 +18,17 @@ module dtx_parse_state_table
 
   localparam int unsigned ENTRY_W = $bits(parse_tcam_entry_t);
 
-  logic                                                                        write;
-  parse_tcam_entry_t                                                           write_entry;
-  logic              [      1:0][            PORTS-1:0][      PARSE_KEY_W-1:0] bank_key;
-  logic              [      1:0][            PORTS-1:0][PARSE_TABLE_DEPTH-1:0] bank_match;
-  logic              [PORTS-1:0][PARSE_TABLE_DEPTH-1:0]                        match;
+  localparam int unsigned LEVELS = PARSE_INDEX_W;
+
+  logic                                                      write;
+  parse_tcam_entry_t                                         write_entry;
+  logic              [1:0][PORTS-1:0][PARSE_TABLE_DEPTH-1:0] bank_match;
 
   assign write       = cfg_write_i.valid && (cfg_write_i.target == CFG_PARSE_TCAM);
   assign write_entry = parse_tcam_entry_t'(cfg_write_i.data[ENTRY_W-1:0]);
 
-  // Search only the bank of each packet's epoch
+  // Search both banks with the same key, the epoch picks one match vector afterwards
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    for (genvar p = 0; p < PORTS; p++) begin : g_port
-      assign bank_key[b][p] = (search_epoch_i[p] == b[0]) ? search_key_i[p] : '0;
-    end
-
     dtx_tcam #(
         .KEY_W(PARSE_KEY_W),
         .DEPTH(PARSE_TABLE_DEPTH),
@@ -45,24 +41,32 @@ module dtx_parse_state_table
         .write_valid_i(write_entry.valid),
         .write_value_i(write_entry.value),
         .write_care_i (write_entry.care),
-        .search_key_i (bank_key[b]),
+        .search_key_i (search_key_i),
         .match_o      (bank_match[b])
     );
   end
 
-  // Encode the lowest matching entry
+  // Encode the lowest matching entry with a tree of pairs, the lower one winning, and give index
+  // zero on a miss. Each level overwrites the front of the vectors in place, because node n only
+  // reads nodes 2n and 2n+1.
   for (genvar p = 0; p < PORTS; p++) begin : g_encode
-    assign match[p] = search_epoch_i[p] ? bank_match[1][p] : bank_match[0][p];
+    logic [PARSE_TABLE_DEPTH-1:0]                    node_hit;
+    logic [PARSE_TABLE_DEPTH-1:0][PARSE_INDEX_W-1:0] node_index;
 
     always_comb begin
-      hit_o[p]   = |match[p];
-      index_o[p] = '0;
-      for (int i = PARSE_TABLE_DEPTH - 1; i >= 0; i--) begin
-        if (match[p][i]) begin
-          index_o[p] = PARSE_INDEX_W'(i);
+      node_hit   = search_epoch_i[p] ? bank_match[1][p] : bank_match[0][p];
+      node_index = '0;
+      for (int l = 0; l < LEVELS; l++) begin
+        for (int n = 0; n < (PARSE_TABLE_DEPTH >> (l + 1)); n++) begin
+          node_index[n]    = node_hit[2*n] ? node_index[2*n] : node_index[2*n+1];
+          node_index[n][l] = !node_hit[2*n] && node_hit[2*n+1];
+          node_hit[n]      = node_hit[2*n] || node_hit[2*n+1];
         end
       end
     end
+
+    assign hit_o[p]   = node_hit[0];
+    assign index_o[p] = node_index[0];
   end
 
   logic unused_cfg;

@@ -19,7 +19,7 @@ fi
 
 echo "parser: building in ${BUILD_DIR}"
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -j "$(nproc)" --x-assign unique --x-initial unique \
+    -j 2 --x-assign unique --x-initial unique \
     -Mdir "${BUILD_DIR}/obj" -o tb_parser --top-module tb_parser \
     +incdir+"${here}" "${defines[@]}" \
     "${DTX_ROOT}/rtl/lint/sim.vlt" \
