@@ -217,6 +217,8 @@ module tb_exact;
   expect_t                    lookup_expect   [$];
   logic    [TOKEN_ADDR_W-1:0] read_expect     [$];
   logic    [TOKEN_DATA_W-1:0] read_results    [logic [TOKEN_ADDR_W-1:0]];
+  logic    [TOKEN_ADDR_W-1:0] read_log_addr   [$];
+  logic    [TOKEN_DATA_W-1:0] read_log_data   [$];
   token_t                     token_queue     [$];
   int                         credits;
   int                         cycle;
@@ -447,7 +449,11 @@ module tb_exact;
       end
       if (read_valid) begin
         if (read_expect.size() == 0) error("read data without a read token");
-        else read_results[read_expect.pop_front()] = read_data;
+        else begin
+          read_log_addr.push_back(read_expect[0]);
+          read_log_data.push_back(read_data);
+          read_results[read_expect.pop_front()] = read_data;
+        end
       end
       if (command_done) credits++;
       if (dut.engine_grant && dut.engine_write && (|dut.engine_request)) engine_writes++;
@@ -792,6 +798,150 @@ module tb_exact;
                 ));
   endtask
 
+  // Entries of the keys that a round changes, as they were before it
+  exact_entry_t touched[logic [EXACT_KEY_W-1:0]][$];
+
+  function automatic void touch(logic [EXACT_KEY_W-1:0] key);
+    exact_entry_t none[$];
+    if (touched.exists(key)) return;
+    if (golden.exists(key)) touched[key] = golden[key];
+    else touched[key] = none;
+  endfunction
+
+  function automatic logic entry_known(exact_entry_t entry);
+    if (golden.exists(entry.key)) begin
+      foreach (golden[entry.key][i]) if (golden[entry.key][i] == entry) return 1'b1;
+    end
+    if (touched.exists(entry.key)) begin
+      foreach (touched[entry.key][i]) if (touched[entry.key][i] == entry) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Check every logged read: a live row holds a known entry at one of its own positions
+  task automatic check_read_log();
+    foreach (read_log_addr[r]) begin
+      int           way;
+      int           index;
+      exact_entry_t entry;
+      way   = int'(read_log_addr[r] >> EXACT_INDEX_W);
+      index = int'(read_log_addr[r] & TOKEN_ADDR_W'(EXACT_WAY_DEPTH - 1));
+      entry = exact_entry_t'(read_log_data[r][$bits(exact_entry_t)-1:0]);
+      if (entry.epoch_mask != 2'b00) begin
+        if (way < EXACT_WAYS &&
+            int'(position(entry.key, (entry.epoch_mask == 2'b10) ? 1 : 0, way)) != index) begin
+          error($sformatf("read of way %0d row %0d returned key %h of another row", way, index,
+                          entry.key));
+        end
+        if (!entry_known(entry)) begin
+          error($sformatf("read of way %0d row %0d returned unknown entry %h", way, index, entry));
+        end
+      end
+    end
+  endtask
+
+  function automatic int live_entries();
+    int count = 0;
+    foreach (golden[key]) count += golden[key].size();
+    return count;
+  endfunction
+
+  function automatic int copies_in_log(logic [EXACT_KEY_W-1:0] key);
+    int copies = 0;
+    foreach (read_log_data[r]) begin
+      exact_entry_t entry;
+      entry = exact_entry_t'(read_log_data[r][$bits(exact_entry_t)-1:0]);
+      if (entry.epoch_mask != 2'b00 && entry.key == key) copies++;
+    end
+    return copies;
+  endfunction
+
+  task automatic push_reads(logic [EXACT_KEY_W-1:0] key);
+    for (int w = 0; w < EXACT_WAYS; w++) token_queue.push_back(make_read(w, position(key, 0, w)));
+  endtask
+
+  task automatic push_stash_reads();
+    for (int s = 0; s < EXACT_STASH; s++) token_queue.push_back(make_read(EXACT_WAYS, s));
+  endtask
+
+  // Exact read tokens and commands of one stage back to back, in both orders
+  task automatic test_slot_sharing(int fill, int rounds);
+    int moves_before;
+    reset_dut();
+    program_hashes();
+    set_traffic(0, 1'b0, 100);
+    $display("  slot_sharing: filling %0d entries", fill);
+    for (int i = 0; i < fill; i++) begin
+      token_queue.push_back(make_command(TOK_EXACT_INSERT, random_key(), 2'b01));
+      while (token_queue.size() > 2) @(negedge clk);
+    end
+    wait_quiet();
+    engine_writes = 0;
+    moves_before  = status_count[STATUS_OK];
+    for (int round = 0; round < rounds; round++) begin
+      logic [EXACT_KEY_W-1:0] kept;
+      logic [EXACT_KEY_W-1:0] victim;
+      logic [EXACT_KEY_W-1:0] added;
+      kept  = key_list[$urandom_range(0, key_list.size() - 1)];
+      do victim = key_list[$urandom_range(0, key_list.size() - 1)]; while (victim == kept);
+      added = random_key();
+
+      // Alternate back-to-back tokens with tokens under lookups
+      if (round % 2 == 0) begin
+        set_traffic(0, 1'b0, 100);
+        hot_key_percent = 0;
+      end else begin
+        set_traffic(50, 1'b0, 80);
+        hot_key = victim;
+        hot_key_percent = 20;
+      end
+
+      // Queue a command, reads, a command, reads
+      touched.delete();
+      touch(kept);
+      touch(victim);
+      touch(added);
+      read_log_addr.delete();
+      read_log_data.delete();
+      token_queue.push_back(make_command(TOK_EXACT_INSERT, added, 2'b01));
+      push_reads(kept);
+      push_stash_reads();
+      token_queue.push_back(make_command(TOK_EXACT_DELETE, victim, 2'b01));
+      push_reads(victim);
+      token_queue.push_back(make_command(TOK_EXACT_MODIFY, kept, 2'b01));
+      push_reads(kept);
+      wait_quiet();
+      check_read_log();
+
+      // Read the settled rows of the three keys
+      read_log_addr.delete();
+      read_log_data.delete();
+      push_reads(kept);
+      push_reads(victim);
+      push_reads(added);
+      push_stash_reads();
+      wait_quiet();
+      check_read_log();
+      foreach (touched[key]) begin
+        int expected;
+        expected = (golden.exists(key) && golden[key].size() > 0) ? 1 : 0;
+        if (copies_in_log(key) != expected) begin
+          error($sformatf("key %h found %0d times by read tokens, expected %0d", key,
+                          copies_in_log(key), expected));
+        end
+      end
+      if (round % 10 == 9) $display("  slot_sharing: %0d rounds", round + 1);
+    end
+    finish_test("slot_sharing", $sformatf(
+                "(%0d entries, %0d rounds, %0d way writes, OK %0d, STASHED %0d)",
+                live_entries(),
+                rounds,
+                engine_writes,
+                status_count[STATUS_OK] - moves_before,
+                status_count[STATUS_STASHED]
+                ));
+  endtask
+
   initial begin
     int seed;
     int fill_seeds;
@@ -818,6 +968,7 @@ module tb_exact;
     test_stream("stream_idle_slots", 1500, 1'b0);
     test_stream("stream_full_rate", 600, 1'b1);
     test_stash();
+    test_slot_sharing(6900, 40);
     for (int i = 0; i < fill_seeds; i++) test_fill(11 + i, (i == 0) ? 50 : 0);
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
