@@ -12,6 +12,11 @@ const
   CopyBeforeDelete : true;
   UseCredits : true;
   ModifyChecksHash : true;
+  -- A returning stash entry is cleared from the stash only after its way copy
+  -- is written.
+  ClearAfterCopy : true;
+  -- A new command abandons a stash refill only before the refill's first write.
+  AbandonBeforeWrite : true;
   -- Shadow key or hash writes: 0 always allowed, 1 refused while an entry is
   -- live in the shadow epoch, 2 also while the engine has work (command
   -- running, queued or on its way), 3 also while a command is running.
@@ -23,7 +28,7 @@ const
 
   WayPlaces : WayCount * BucketCount;
   PlaceCount : WayPlaces + StashCount;
-  WriteMax : MaxDepth + 1;
+  WriteMax : MaxDepth + 2;
   Conflict : 4;
 
 type
@@ -34,6 +39,7 @@ type
   Mask : 0..3;
   Program : 0..1;
   Place : 0..PlaceCount-1;
+  StashPlace : WayPlaces..PlaceCount-1;
   Found : 0..PlaceCount;
   Level : 0..MaxDepth;
   WriteIndex : 0..WriteMax-1;
@@ -49,15 +55,20 @@ type
     mask : Mask;
   end;
 
-  Op : enum { Insert, Delete, Modify };
+  Op : enum { Insert, Delete, Modify, Refill };
 
-  -- Delete and modify name the epoch of the entry they mean
+  -- Bucket of an entry in every way, kept with each stash entry
+  Home : array [Way] of Bucket;
+
+  -- Delete and modify name the epoch of the entry they mean. A refill is the
+  -- engine's own job of moving the stash entry at source into the ways.
   Command : record
     valid : boolean;
     op : Op;
     key : Key;
     epoch : Epoch;
     mask : Mask;
+    source : StashPlace;
   end;
 
   Status : enum { StatusOk, StatusStashed, StatusFull, StatusNotFound,
@@ -66,6 +77,7 @@ type
   TableWrite : record
     place : Place;
     entry : Entry;
+    home : Home;
   end;
 
   Phase : enum { Idle, Search, Writing };
@@ -88,6 +100,7 @@ type
 
 var
   table : array [Place] of Entry;
+  home : array [StashPlace] of Home;
   program : array [Epoch] of Program;
 
   token : Command;
@@ -150,6 +163,19 @@ begin
     end;
   end;
   return w * BucketCount + b;
+end;
+
+function IsStash(p : Place) : boolean;
+begin
+  return p >= WayPlaces;
+end;
+
+-- Buckets of an entry in every way, with the bank that its mask names
+procedure HomeOf(x : Entry; var h : Home);
+begin
+  for w : Way do
+    h[w] := Position(program[LowEpoch(x.mask)], w, x.key) - w * BucketCount;
+  end;
 end;
 
 function Hits(x : Entry; k : Key; e : Epoch) : boolean;
@@ -229,6 +255,8 @@ begin
     return Bit(x.live, c.epoch);
   case Modify:
     return Bit(x.live, c.epoch) & !Overlap(x.live - OwnMask(x, c.epoch), c.mask);
+  case Refill:
+    return false;
   end;
 end;
 
@@ -284,11 +312,23 @@ begin
   case 1:
     return !Live(b);
   case 2:
-    work := engine.phase != Idle | queue_count != 0 | token.valid;
+    work := (engine.phase != Idle & engine.command.op != Refill) | queue_count != 0 | token.valid;
     return !Live(b) & !work;
   else
     return !Live(b) & engine.phase = Idle;
   end;
+end;
+
+function Copies(k : Key; e : Epoch) : 0..PlaceCount;
+var n : 0..PlaceCount;
+begin
+  n := 0;
+  for p : Place do
+    if Hits(table[p], k, e) then
+      n := n + 1;
+    end;
+  end;
+  return n;
 end;
 
 -- Check every key and epoch as a lookup would see them now. Lookup results
@@ -300,8 +340,37 @@ begin
     for e : Epoch do
       assert LookupAllowed(k, e)
         "lookup saw neither the contents before nor after the running command";
+      assert Copies(k, e) <= 2 "a key has more than two copies";
     end;
   end;
+  for s : StashPlace do
+    if table[s].used then
+      for w : Way do
+        assert w * BucketCount + home[s][w] =
+               Position(program[LowEpoch(table[s].mask)], w, table[s].key)
+          "a stash entry keeps buckets that its bank no longer gives";
+      end;
+    end;
+  end;
+end;
+
+-- Engine: return to idle
+procedure Release();
+begin
+  engine.phase := Idle;
+  CheckLookups();
+  for k : Key do
+    for e : Epoch do
+      assert Copies(k, e) = (Bit(reference[k].live, e) ? 1 : 0)
+        "an idle engine left a key lost or duplicated";
+    end;
+  end;
+  undefine engine.command;
+  undefine engine.level;
+  undefine engine.writes;
+  undefine engine.write_count;
+  undefine engine.next_write;
+  undefine engine.status;
 end;
 
 -- Engine: complete the running command and return its status
@@ -327,14 +396,7 @@ begin
   end;
   assert outstanding > 0 "status for a command that was never issued";
   outstanding := outstanding - 1;
-  engine.phase := Idle;
-  CheckLookups();
-  undefine engine.command;
-  undefine engine.level;
-  undefine engine.writes;
-  undefine engine.write_count;
-  undefine engine.next_write;
-  undefine engine.status;
+  Release();
 end;
 
 procedure Plan(s : Status);
@@ -348,7 +410,38 @@ procedure AddWrite(p : Place; x : Entry);
 begin
   engine.writes[engine.write_count].place := p;
   engine.writes[engine.write_count].entry := x;
+  undefine engine.writes[engine.write_count].home;
   engine.write_count := engine.write_count + 1;
+end;
+
+-- A stash write carries the buckets that the entry keeps there
+procedure AddStashWrite(p : Place; x : Entry; h : Home);
+begin
+  engine.writes[engine.write_count].place := p;
+  engine.writes[engine.write_count].entry := x;
+  engine.writes[engine.write_count].home := h;
+  engine.write_count := engine.write_count + 1;
+end;
+
+procedure AddClear(p : Place);
+var x : Entry;
+begin
+  x.used := false;
+  undefine x.key;
+  undefine x.mask;
+  AddWrite(p, x);
+end;
+
+-- Move the stash entry at s into way place p with one copy write
+procedure AddReturn(p : Place; s : Place);
+begin
+  if ClearAfterCopy then
+    AddWrite(p, table[s]);
+    AddClear(s);
+  else
+    AddClear(s);
+    AddWrite(p, table[s]);
+  end;
 end;
 
 -- Engine: one search slot, reading every way at once
@@ -359,6 +452,8 @@ var c : Command;
     p : Place;
     q : Place;
     f : Found;
+    r : Found;
+    h : Home;
     done : boolean;
 begin
   c := engine.command;
@@ -370,10 +465,20 @@ begin
     if f = PlaceCount then
       Complete(StatusNotFound);
     else
-      x.used := false;
-      undefine x.key;
-      undefine x.mask;
-      AddWrite(f, x);
+      -- Compare the freed bucket with the buckets kept in the stash
+      r := PlaceCount;
+      if !IsStash(f) then
+        for s : StashPlace do
+          if r = PlaceCount & table[s].used & home[s][f / BucketCount] = f % BucketCount then
+            r := s;
+          end;
+        end;
+      end;
+      if r = PlaceCount then
+        AddClear(f);
+      else
+        AddReturn(f, r);
+      end;
       Plan(StatusOk);
     end;
 
@@ -396,7 +501,11 @@ begin
       end;
       if !done then
         x.mask := c.mask;
-        AddWrite(f, x);
+        if IsStash(f) then
+          AddStashWrite(f, x, home[f]);
+        else
+          AddWrite(f, x);
+        end;
         Plan(StatusOk);
       end;
     end;
@@ -459,13 +568,55 @@ begin
     -- No path: stash or fail
     for s : Place do
       if !done & s >= WayPlaces & !table[s].used then
-        AddWrite(s, x);
+        HomeOf(x, h);
+        AddStashWrite(s, x, h);
         Plan(StatusStashed);
         done := true;
       end;
     end;
     if !done then
       Complete(StatusFull);
+    end;
+
+  case Refill:
+    -- Free kept bucket, found without a hash
+    if engine.level = 0 then
+      for w : Way do
+        p := w * BucketCount + home[c.source][w];
+        if !done & !table[p].used then
+          AddReturn(p, c.source);
+          Plan(StatusOk);
+          done := true;
+        end;
+      end;
+      if !done & engine.level < MaxDepth then
+        engine.level := engine.level + 1;
+        done := true;
+      end;
+    end;
+
+    -- One move out of a kept bucket, then the copy write
+    if !done & engine.level = 1 then
+      for w : Way do
+        p := w * BucketCount + home[c.source][w];
+        y := table[p];
+        for v : Way do
+          if !done & v != w then
+            q := Position(program[LowEpoch(y.mask)], v, y.key);
+            if !table[q].used then
+              AddWrite(q, y);
+              AddReturn(p, c.source);
+              Plan(StatusOk);
+              done := true;
+            end;
+          end;
+        end;
+      end;
+    end;
+
+    -- No path: the entry stays in the stash
+    if !done then
+      Release();
     end;
   end;
 end;
@@ -483,17 +634,33 @@ begin
   end;
 end;
 
--- Engine: one table write in a free slot
+-- Engine: one table write
 procedure WriteStep();
 var w : TableWrite;
 begin
   w := engine.writes[engine.next_write];
   table[w.place] := w.entry;
+  if IsStash(w.place) then
+    if w.entry.used then
+      home[w.place] := w.home;
+    else
+      undefine home[w.place];
+    end;
+  end;
   CheckLookups();
   engine.next_write := engine.next_write + 1;
   if engine.next_write = engine.write_count then
-    Complete(engine.status);
+    if engine.command.op = Refill then
+      Release();
+    else
+      Complete(engine.status);
+    end;
   end;
+end;
+
+function StashUsed() : boolean;
+begin
+  return exists s : StashPlace do table[s].used end;
 end;
 
 -- One clock cycle at the table position
@@ -502,7 +669,11 @@ ruleset packet : boolean do
     !(packet & token.valid)
   ==>
   var rank : 0..MaxDepth+WriteMax+1;
+      free : boolean;
   begin
+    -- The engine owns the way slot only when it carries neither a packet nor a token
+    free := !packet & !token.valid;
+
     -- Deliver a token to the command queue
     if token.valid then
       if queue_count = QueueDepth then
@@ -515,6 +686,12 @@ ruleset packet : boolean do
       undefine token.key;
       undefine token.epoch;
       undefine token.mask;
+
+      -- Abandon a refill that has not written yet
+      if engine.phase != Idle & engine.command.op = Refill &
+         (engine.phase = Search | !AbandonBeforeWrite) then
+        Release();
+      end;
     end;
 
     -- Engine takes the next command and returns its credit
@@ -535,8 +712,26 @@ ruleset packet : boolean do
       end;
     end;
 
-    -- Engine uses a slot that carries no packet for this stage
-    if !packet & engine.phase != Idle then
+    -- Engine starts a refill while the queue is empty
+    if engine.phase = Idle & StashUsed() then
+      for s : StashPlace do
+        if engine.phase = Idle & table[s].used then
+          engine.command.valid := true;
+          engine.command.op := Refill;
+          engine.command.key := table[s].key;
+          engine.command.mask := table[s].mask;
+          undefine engine.command.epoch;
+          engine.command.source := s;
+          engine.phase := Search;
+          engine.level := 0;
+        end;
+      end;
+    end;
+
+    -- Stash writes need no way slot
+    if engine.phase = Writing & IsStash(engine.writes[engine.next_write].place) then
+      WriteStep();
+    elsif free & engine.phase != Idle then
       rank := Rank();
       if engine.phase = Search then
         SearchStep();
@@ -615,6 +810,9 @@ begin
     undefine table[p].key;
     undefine table[p].mask;
   end;
+  for s : StashPlace do
+    undefine home[s];
+  end;
   for e : Epoch do
     program[e] := 0;
   end;
@@ -623,6 +821,7 @@ begin
   undefine token.key;
   undefine token.epoch;
   undefine token.mask;
+  undefine token.source;
   for i : QueueIndex do
     undefine queue[i];
     queue[i].valid := false;
@@ -647,7 +846,8 @@ invariant "credits cover the queue"
   !UseCredits | credits + queue_count + (token.valid ? 1 : 0) = QueueDepth;
 
 invariant "every issued command is queued, running or on its way"
-  outstanding = queue_count + (token.valid ? 1 : 0) + (engine.phase = Idle ? 0 : 1);
+  outstanding = queue_count + (token.valid ? 1 : 0) +
+                ((engine.phase != Idle & engine.command.op != Refill) ? 1 : 0);
 
 liveness "every command completes"
   !CheckLiveness | outstanding = 0;
@@ -657,6 +857,24 @@ cover "a move is under way"
 
 cover "an entry sits in the stash"
   table[WayPlaces].used;
+
+cover "a delete frees a kept bucket and a stash entry returns"
+  engine.phase = Writing & engine.command.op = Delete & engine.write_count = 2;
+
+cover "a lookup falls between a copy write and its stash clear"
+  engine.phase = Writing & engine.next_write > 0 &
+  IsStash(engine.writes[engine.next_write].place) & !engine.writes[engine.next_write].entry.used;
+
+cover "a refill moves an occupant before its copy write"
+  engine.phase = Writing & engine.command.op = Refill & engine.write_count = 3 &
+  engine.next_write = 1;
+
+cover "a new command abandons a refill"
+  engine.phase = Search & engine.command.op = Refill & token.valid;
+
+cover "a shadow write is allowed while a refill searches"
+  engine.phase = Search & engine.command.op = Refill &
+  (ShadowWriteAllowed(0) | ShadowWriteAllowed(1));
 
 cover "banks hash differently with entries live in both epochs"
   program[0] != program[1] & Live(0) & Live(1);
