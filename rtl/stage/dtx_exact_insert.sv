@@ -84,6 +84,7 @@ module dtx_exact_insert
     ST_MOVE_WAIT,
     ST_MOVE_WRITE,
     ST_WRITE_KEY,
+    ST_CLEAR,
     ST_UPDATE,
     ST_DONE
   } state_e;
@@ -105,6 +106,7 @@ module dtx_exact_insert
 
   // Command queue
   command_t                                     command_in;
+  exact_entry_t                                 subject;
   command_t                                     command;
   logic                                         queue_empty;
   logic                                         queue_full;
@@ -134,10 +136,39 @@ module dtx_exact_insert
       .count_o(queue_count)
   );
 
-  assign entry = command.entry;
+  assign entry = subject;
   assign mask = entry.epoch_mask;
   assign is_insert = (command.op == TOK_EXACT_INSERT);
   assign is_modify = (command.op == TOK_EXACT_MODIFY);
+
+  // Stash refills: the engine's own job of moving a stash entry into the ways
+  logic                                     refill_q;
+  logic                                     refill_d;
+  logic   [    STASH_W-1:0]                 refill_index_q;
+  logic   [    STASH_W-1:0]                 refill_index_d;
+  logic                                     sweep_q;
+  logic                                     sweep_d;
+  logic                                     dirty_q;
+  logic                                     searching;
+  logic                                     abandon;
+  logic                                     refill_end;
+  logic                                     stash_any;
+
+  // Buckets kept with each stash entry, computed with the bank that its mask names
+  index_t [EXACT_STASH-1:0][EXACT_WAYS-1:0] home_q;
+  index_t [ EXACT_WAYS-1:0]                 root_q;
+  logic                                     home_write;
+
+  // Stash entry returning into a freed bucket
+  logic   [    STASH_W-1:0]                 return_index_q;
+  logic   [    STASH_W-1:0]                 return_index_d;
+  logic                                     return_hit;
+  logic                                     stash_return;
+  logic   [    STASH_W-1:0]                 return_pick;
+  way_t                                     update_way;
+
+  assign subject   = refill_q ? stash_i[refill_index_q] : command.entry;
+  assign searching = refill_q || is_insert;
 
   // Search state
   node_t                         node_q;
@@ -244,6 +275,26 @@ module dtx_exact_insert
       if (stash_free[s]) first_free_stash = STASH_W'(s);
     end
     lowest_match = match_q & (~match_q + 1'b1);
+    stash_any = 1'b0;
+    for (int s = 0; s < EXACT_STASH; s++) begin
+      if (stash_i[s].epoch_mask != '0) stash_any = 1'b1;
+    end
+  end
+
+  // Compare the bucket that a delete frees with the buckets kept in the stash
+  always_comb begin
+    update_way = '0;
+    for (int w = EXACT_WAYS - 1; w >= 0; w--) begin
+      if (lowest_match[w]) update_way = way_t'(w);
+    end
+    return_hit  = 1'b0;
+    return_pick = '0;
+    for (int s = EXACT_STASH - 1; s >= 0; s--) begin
+      if (stash_i[s].epoch_mask != '0 && home_q[s][update_way] == node_q.child[update_way]) begin
+        return_hit  = 1'b1;
+        return_pick = STASH_W'(s);
+      end
+    end
   end
 
   // Select the slot a move reads from and the slot it writes to
@@ -290,10 +341,17 @@ module dtx_exact_insert
     queue_pop      = 1'b0;
     live_increment = '0;
     live_decrement = '0;
+    refill_d       = refill_q;
+    refill_index_d = refill_index_q;
+    sweep_d        = sweep_q;
+    return_index_d = return_index_q;
+    home_write     = 1'b0;
+    refill_end     = 1'b0;
 
     unique case (state_q)
       ST_IDLE: begin
         if (!queue_empty && init_done_i) begin
+          refill_d     = 1'b0;
           node_d       = '0;
           read_ways_d  = '1;
           node_count_d = '0;
@@ -314,6 +372,22 @@ module dtx_exact_insert
             engine_epoch_d  = position_bank(mask);
             state_d         = ST_KEY_HASH;
           end
+        end else if (init_done_i && sweep_q) begin
+          if (stash_i[refill_index_q].epoch_mask != '0) begin
+            // Start the search of a refill from its kept buckets
+            refill_d     = 1'b1;
+            node_d       = '0;
+            node_d.child = home_q[refill_index_q];
+            read_ways_d  = '1;
+            node_count_d = '0;
+            node_read_d  = '0;
+            state_d      = ST_READ;
+          end else begin
+            refill_end = 1'b1;
+          end
+        end else if (init_done_i && dirty_q && stash_any) begin
+          sweep_d        = 1'b1;
+          refill_index_d = '0;
         end
       end
 
@@ -340,7 +414,7 @@ module dtx_exact_insert
       end
 
       ST_EVAL: begin
-        if (node_q.level == '0 && !is_insert) begin
+        if (node_q.level == '0 && !searching) begin
           match_d = {stash_match, way_match};
           if ({stash_match, way_match} == '0) begin
             status_d = STATUS_NOT_FOUND;
@@ -348,7 +422,7 @@ module dtx_exact_insert
           end else begin
             state_d = ST_UPDATE;
           end
-        end else if (node_q.level == '0 && ((|way_match) || (|stash_match))) begin
+        end else if (node_q.level == '0 && !refill_q && ((|way_match) || (|stash_match))) begin
           status_d = STATUS_EXISTS;
           state_d  = ST_DONE;
         end else if (|free_slot) begin
@@ -404,16 +478,22 @@ module dtx_exact_insert
 
       // Fall back to the stash
       ST_STASH: begin
-        if (|stash_free) begin
-          stash_write_o  = 1'b1;
-          stash_index_o  = first_free_stash;
-          stash_wdata_o  = entry;
-          live_increment = mask;
-          status_d       = STATUS_STASHED;
+        if (refill_q) begin
+          refill_end = 1'b1;
+          state_d    = ST_IDLE;
         end else begin
-          status_d = STATUS_FULL;
+          if (|stash_free) begin
+            stash_write_o  = 1'b1;
+            stash_index_o  = first_free_stash;
+            stash_wdata_o  = entry;
+            home_write     = 1'b1;
+            live_increment = mask;
+            status_d       = STATUS_STASHED;
+          end else begin
+            status_d = STATUS_FULL;
+          end
+          state_d = ST_DONE;
         end
-        state_d = ST_DONE;
       end
 
       // Copy each entry along the path, free end first
@@ -456,9 +536,26 @@ module dtx_exact_insert
           way_index_o[node_q.chain_way[0]]   = node_q.chain_index[0];
         end
         if (way_grant_i) begin
-          live_increment = mask;
-          status_d       = STATUS_OK;
-          state_d        = ST_DONE;
+          if (refill_q) begin
+            return_index_d = refill_index_q;
+            state_d        = ST_CLEAR;
+          end else begin
+            live_increment = mask;
+            status_d       = STATUS_OK;
+            state_d        = ST_DONE;
+          end
+        end
+      end
+
+      // Clear the stash copy once its way copy is written
+      ST_CLEAR: begin
+        stash_write_o = 1'b1;
+        stash_index_o = return_index_q;
+        if (refill_q) begin
+          refill_end = 1'b1;
+          state_d    = ST_IDLE;
+        end else begin
+          state_d = ST_UPDATE;
         end
       end
 
@@ -487,8 +584,11 @@ module dtx_exact_insert
               way_request_o[w] = 1'b1;
             end
           end
+          // A delete writes a returning stash entry over the deleted one
           if (is_modify) begin
             way_wdata_o = entry;
+          end else if (return_hit) begin
+            way_wdata_o = stash_i[return_pick];
           end
           if (way_grant_i) begin
             for (int w = 0; w < EXACT_WAYS; w++) begin
@@ -498,6 +598,9 @@ module dtx_exact_insert
             end
             if (is_modify) begin
               live_increment = mask;
+            end else if (return_hit) begin
+              return_index_d = return_pick;
+              state_d        = ST_CLEAR;
             end
             match_d = match_q & ~lowest_match;
           end
@@ -514,7 +617,30 @@ module dtx_exact_insert
 
       default: state_d = ST_IDLE;
     endcase
+
+    // Step to the next stash entry of the sweep
+    if (refill_end) begin
+      refill_d       = 1'b0;
+      refill_index_d = refill_index_q + 1'b1;
+      if (refill_index_q == STASH_W'(EXACT_STASH - 1)) begin
+        sweep_d = 1'b0;
+      end
+    end
+
+    // A new command abandons a refill search before its first write. The search waits for its
+    // hashes in flight, so that none of them is taken for the command's own.
+    if (abandon) begin
+      state_d       = ST_IDLE;
+      refill_d      = 1'b0;
+      request_d     = '0;
+      way_request_o = '0;
+      node_read     = 1'b0;
+    end
   end
+
+  assign abandon = refill_q && !queue_empty && hashes_idle &&
+      (state_q inside {ST_READ, ST_READ_WAIT, ST_EVAL, ST_EXPAND, ST_NEXT, ST_NODE_WAIT});
+  assign stash_return = (state_q == ST_CLEAR);
 
   // Record expanded nodes as their hashes return
   always_comb begin
@@ -547,6 +673,11 @@ module dtx_exact_insert
       engine_key_q   <= '0;
       engine_epoch_q <= 1'b0;
       in_flight_q    <= '0;
+      refill_q       <= 1'b0;
+      refill_index_q <= '0;
+      sweep_q        <= 1'b0;
+      return_index_q <= '0;
+      root_q         <= '0;
     end else begin
       state_q        <= state_d;
       node_q         <= node_d;
@@ -563,9 +694,36 @@ module dtx_exact_insert
       engine_key_q   <= engine_key_d;
       engine_epoch_q <= engine_epoch_d;
       in_flight_q    <= {in_flight_q[0], request_q};
+      refill_q       <= refill_d;
+      refill_index_q <= refill_index_d;
+      sweep_q        <= sweep_d;
+      return_index_q <= return_index_d;
+      if (state_q == ST_KEY_HASH) begin
+        root_q <= node_d.child;
+      end
       if (state_q == ST_READ_WAIT) begin
         read_q <= way_rdata_i;
       end
+    end
+  end
+
+  // Keep the buckets of each new stash entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      home_q <= '0;
+    end else if (home_write) begin
+      home_q[first_free_stash] <= root_q;
+    end
+  end
+
+  // Mark the table changed by any way write, so that a new sweep tries the stash again
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dirty_q <= 1'b0;
+    end else if (way_write_o && (|way_request_o) && way_grant_i) begin
+      dirty_q <= 1'b1;
+    end else if (state_q == ST_IDLE && queue_empty && !sweep_q && init_done_i) begin
+      dirty_q <= 1'b0;
     end
   end
 
@@ -607,7 +765,8 @@ module dtx_exact_insert
     assign live_o[e] = (live_count_q[e] != '0);
   end
 
-  assign busy_o = !queue_empty || (state_q != ST_IDLE);
+  // Refills are background work that holds back neither bank writes nor commits
+  assign busy_o = !queue_empty || (state_q != ST_IDLE && !refill_q);
   assign maint_req_o = busy_o && (state_q != ST_DONE);
 
   `DTX_ASSERT(insert_queue_credit_a, command_valid_i |-> !queue_full)
@@ -621,6 +780,11 @@ module dtx_exact_insert
       (!live_decrement[0] || live_count_q[0] != '0) && (!live_decrement[1] || live_count_q[1] != '0))
   `DTX_ASSERT(insert_hash_tag_a,
               in_flight_q[1].valid |-> (state_q == ST_KEY_HASH || state_q == ST_EXPAND))
+  `DTX_ASSERT(insert_clear_after_copy_a, stash_return |-> $past
+                                         (way_write_o && (|way_request_o) && way_grant_i))
+  `DTX_ASSERT(insert_refill_silent_a,
+              refill_q |-> (state_q != ST_DONE && live_increment == '0 && live_decrement == '0))
+  `DTX_ASSERT(insert_abandon_before_write_a, abandon |-> !way_write_o && !stash_write_o)
   `DTX_ASSERT_KNOWN(insert_state_known_a, state_q)
 
 endmodule
