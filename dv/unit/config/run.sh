@@ -3,9 +3,10 @@
 set -u
 
 DTX_ROOT=${DTX_ROOT:-$(cd "$(dirname "$0")/../../.." && pwd)}
-BUILD_DIR=${BUILD_DIR:-/work/build/ctl}
+BUILD_DIR=${BUILD_DIR:-$DTX_ROOT/build/unit/config}
 export DTX_ROOT
 HERE=$(cd "$(dirname "$0")" && pwd)
+source "$DTX_ROOT/scripts/unit_lib.sh"
 OUT=$BUILD_DIR/config
 mkdir -p "$OUT"
 
@@ -20,16 +21,11 @@ else
   failed=$((failed + 1))
 fi
 
-echo "== building tb_dtx_config in $OUT"
-if ! verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique --timescale 1ns/1ps \
+if ! unit_build "$OUT/obj" tb_dtx_config --timescale 1ns/1ps \
     -f "$DTX_ROOT/rtl/common.f" -f "$DTX_ROOT/rtl/config/config.f" \
-    "$HERE/tb_dtx_config.sv" --top-module tb_dtx_config \
-    --Mdir "$OUT/obj" -o tb_dtx_config >"$OUT/build.log" 2>&1; then
-  tail -30 "$OUT/build.log"
-  echo "build failed"
+    "$HERE/tb_dtx_config.sv"; then
   echo "$passed passed, $((failed + 1)) failed"
-  exit 1
+  exit 3
 fi
 
 echo "== running tb_dtx_config"

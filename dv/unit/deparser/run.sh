@@ -4,21 +4,18 @@ set -euo pipefail
 
 here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 export DTX_ROOT="${DTX_ROOT:-$(cd "${here}/../../.." && pwd)}"
-build="${BUILD_DIR:-/work/build/deparser}"
+build="${BUILD_DIR:-${DTX_ROOT}/build/unit/deparser}"
 seed="${SEED:-1}"
-jobs="$(nproc 2>/dev/null || echo 2)"
 
-mkdir -p "${build}"
-echo "building in ${build}"
-verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-  -j "${jobs}" --Mdir "${build}/obj" --top-module dtx_deparser_tb -o dtx_deparser_tb \
+# Compile without optimisation because the build takes far longer than the run
+UNIT_OPT="${UNIT_OPT:--O0}"
+source "${DTX_ROOT}/scripts/unit_lib.sh"
+
+unit_build "${build}/obj" dtx_deparser_tb --timescale 1ns/1ps \
   -f "${DTX_ROOT}/rtl/common.f" -f "${DTX_ROOT}/rtl/deparser/deparser.f" \
-  "${here}/dtx_deparser_ref_pkg.sv" "${here}/dtx_deparser_tb.sv" > "${build}/build.log" 2>&1 || {
-  tail -40 "${build}/build.log"
+  "${here}/dtx_deparser_ref_pkg.sv" "${here}/dtx_deparser_tb.sv" || {
   echo "0 passed, 1 failed"
-  exit 1
+  exit 3
 }
 
 echo "running seed ${seed}"

@@ -4,28 +4,29 @@ set -u
 
 HERE="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 export DTX_ROOT="${DTX_ROOT:-$(cd "${HERE}/../../.." && pwd)}"
-BUILD_DIR="${BUILD_DIR:-/work/build/fe-out}"
+BUILD_DIR="${BUILD_DIR:-${DTX_ROOT}/build/unit/frontend}"
 OBJ="${BUILD_DIR}/frontend"
 TESTS=(basic admission sequence buffer_full runt oversize_default oversize_small error_flag reset)
 SEEDS=(1 2 3)
+source "${DTX_ROOT}/scripts/unit_lib.sh"
 
-echo "Building front end testbench in ${OBJ}"
-mkdir -p "${OBJ}"
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -O2 -j 0 --top-module tb_front_end -Mdir "${OBJ}" \
+if ! unit_build "${OBJ}" tb_front_end \
     -f "${DTX_ROOT}/rtl/common.f" -f "${DTX_ROOT}/rtl/frontend/frontend.f" \
-    "${HERE}/tb_front_end.sv" > "${OBJ}/build.log" 2>&1; then
-  tail -30 "${OBJ}/build.log"
+    "${HERE}/tb_front_end.sv"; then
   echo "0 passed, $(( ${#TESTS[@]} * ${#SEEDS[@]} )) failed"
-  exit 1
+  exit 3
 fi
 
+# Give every run its own initial state
 passed=0
 failed=0
+run=0
 for test in "${TESTS[@]}"; do
   for seed in "${SEEDS[@]}"; do
+    run=$((run + 1))
     log="${OBJ}/${test}_${seed}.log"
-    "${OBJ}/Vtb_front_end" "+TEST=${test}" "+SEED=${seed}" > "${log}" 2>&1
+    "${OBJ}/tb_front_end" "+TEST=${test}" "+SEED=${seed}" \
+      +verilator+seed+"${run}" +verilator+rand+reset+2 > "${log}" 2>&1
     status=$?
     if [[ ${status} -eq 0 ]] && grep -q '^PASS$' "${log}" && ! grep -q '%Error' "${log}"; then
       passed=$((passed + 1))

@@ -3,8 +3,8 @@
 set -u
 here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 export DTX_ROOT="${DTX_ROOT:-$(cd "${here}/../../.." && pwd)}"
-BUILD_DIR="${BUILD_DIR:-/work/build/parser}"
-mkdir -p "${BUILD_DIR}"
+BUILD_DIR="${BUILD_DIR:-${DTX_ROOT}/build/unit/parser}"
+source "${DTX_ROOT}/scripts/unit_lib.sh"
 
 defines=()
 sources=()
@@ -17,19 +17,13 @@ else
   echo "parser: reference model not found, random tests will fail"
 fi
 
-echo "parser: building in ${BUILD_DIR}"
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -j "$(nproc)" --x-assign unique --x-initial unique \
-    -Mdir "${BUILD_DIR}/obj" -o tb_parser --top-module tb_parser \
+if ! unit_build "${BUILD_DIR}/obj" tb_parser \
     +incdir+"${here}" "${defines[@]}" \
     "${DTX_ROOT}/rtl/lint/sim.vlt" \
     -f "${DTX_ROOT}/rtl/common.f" -f "${DTX_ROOT}/rtl/parser/parser.f" \
-    "${sources[@]}" "${here}/tb_parser_pkg.sv" "${here}/tb_parser.sv" \
-    > "${BUILD_DIR}/build.log" 2>&1; then
-  tail -n 40 "${BUILD_DIR}/build.log"
-  echo "parser: build failed"
+    "${sources[@]}" "${here}/tb_parser_pkg.sv" "${here}/tb_parser.sv"; then
   echo "0 passed, 1 failed"
-  exit 1
+  exit 3
 fi
 
 tests=(eth_ipv4_udp frame64 end_at_packet_end truncated runt ternary_miss ipv4_ihl_low

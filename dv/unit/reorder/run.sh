@@ -3,26 +3,21 @@
 set -u
 
 DTX_ROOT=${DTX_ROOT:-$(cd "$(dirname "$0")/../../.." && pwd)}
-BUILD_DIR=${BUILD_DIR:-/work/build/ctl}
+BUILD_DIR=${BUILD_DIR:-$DTX_ROOT/build/unit/reorder}
 export DTX_ROOT
 HERE=$(cd "$(dirname "$0")" && pwd)
+source "$DTX_ROOT/scripts/unit_lib.sh"
 
 passed=0
 failed=0
 
 for bench in tb_dtx_reorder tb_dtx_pipe_entry; do
   out=$BUILD_DIR/reorder/$bench
-  mkdir -p "$out"
-  echo "== building $bench in $out"
-  if ! verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique --timescale 1ns/1ps \
+  if ! unit_build "$out/obj" "$bench" --timescale 1ns/1ps \
       -f "$DTX_ROOT/rtl/common.f" -f "$DTX_ROOT/rtl/reorder/reorder.f" \
-      "$HERE/$bench.sv" --top-module "$bench" \
-      --Mdir "$out/obj" -o "$bench" >"$out/build.log" 2>&1; then
-    tail -30 "$out/build.log"
-    echo "$bench: build failed"
-    failed=$((failed + 1))
-    continue
+      "$HERE/$bench.sv"; then
+    echo "$passed passed, $((failed + 1)) failed"
+    exit 3
   fi
   echo "== running $bench"
   "$out/obj/$bench" +verilator+seed+${SEED:-1} +verilator+rand+reset+2 "$@" | tee "$out/run.log"

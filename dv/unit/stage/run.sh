@@ -4,9 +4,9 @@ set -euo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
 export DTX_ROOT="$(cd "$here/../../.." && pwd)"
-build="${BUILD_DIR:-/work/build/stage}"
+build="${BUILD_DIR:-$DTX_ROOT/build/unit/stage}"
 seed="${SEED:-1}"
-mkdir -p "$build"
+source "$DTX_ROOT/scripts/unit_lib.sh"
 
 # Use the exact-match and hash units when they are present, else the stand-ins
 if [[ -f "$DTX_ROOT/rtl/stage/exact.f" && -z "${STAGE_STUBS:-}" ]] &&
@@ -26,10 +26,7 @@ if [[ -f "$DTX_ROOT/rtl/lint/sim.vlt" ]]; then
   sim_config=("$DTX_ROOT/rtl/lint/sim.vlt")
 fi
 
-echo "run.sh: building in $build"
-verilator --binary --timing --assert -j 0 -MAKEFLAGS "OPT_FAST=-O1" -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique \
-  --top-module tb_stage --Mdir "$build/obj" -o tb_stage \
+unit_build "$build/obj" tb_stage \
   "${defines[@]}" \
   "${sim_config[@]}" \
   -f "$DTX_ROOT/rtl/common.f" \
@@ -37,10 +34,9 @@ verilator --binary --timing --assert -j 0 -MAKEFLAGS "OPT_FAST=-O1" -Wno-fatal -
   -f "$DTX_ROOT/rtl/stage/lpm.f" \
   -f "$DTX_ROOT/rtl/stage/stateful.f" \
   -f "$DTX_ROOT/rtl/stage/stage.f" \
-  "$here/stage_tb_pkg.sv" "$here/tb_stage.sv" > "$build/build.log" 2>&1 || {
-  tail -40 "$build/build.log"
+  "$here/stage_tb_pkg.sv" "$here/tb_stage.sv" || {
   echo "0 passed, 1 failed"
-  exit 1
+  exit 3
 }
 
 echo "run.sh: running with seed $seed"

@@ -3,23 +3,19 @@
 set -euo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
-export DTX_ROOT="${DTX_ROOT:-$(cd "$here/../../.." && pwd)}"
-build="${BUILD_DIR:-/work/build/lpm}/ternary"
+export DTX_ROOT="${DTX_ROOT:-$(cd "${here}/../../.." && pwd)}"
+build="${BUILD_DIR:-${DTX_ROOT}/build/unit/ternary}/ternary"
 seed="${SEED:-1}"
-mkdir -p "$build"
+source "${DTX_ROOT}/scripts/unit_lib.sh"
 
-echo "run.sh: building tb_ternary in $build"
-verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique \
-  --top-module tb_ternary --Mdir "$build/obj" -o tb_ternary \
-  -f "$DTX_ROOT/rtl/common.f" -f "$DTX_ROOT/rtl/stage/lpm.f" \
-  "$here/tb_ternary.sv" >"$build/build.log" 2>&1 || {
-  cat "$build/build.log"
+unit_build "${build}/obj" tb_ternary \
+  -f "${DTX_ROOT}/rtl/common.f" -f "${DTX_ROOT}/rtl/stage/lpm.f" \
+  "${here}/tb_ternary.sv" || {
   echo "0 passed, 1 failed"
-  exit 1
+  exit 3
 }
 
-echo "run.sh: running tb_ternary with seed $seed"
-"$build/obj/tb_ternary" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" |
-  tee "$build/run.log"
-grep -q "^[0-9]* passed, 0 failed" "$build/run.log"
+echo "run.sh: running tb_ternary with seed ${seed}"
+"${build}/obj/tb_ternary" +seed="${seed}" +verilator+seed+"${seed}" +verilator+rand+reset+2 "$@" |
+  tee "${build}/run.log"
+grep -q "^[0-9]* passed, 0 failed" "${build}/run.log"
