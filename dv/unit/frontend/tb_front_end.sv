@@ -30,7 +30,7 @@ module tb_front_end;
   } frame_t;
 
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
 
   logic [AXIS_DATA_W-1:0] s_tdata;
   logic [BEAT_BYTES-1:0] s_tkeep;
@@ -470,6 +470,9 @@ module tb_front_end;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("front end test %s seed %0d", test_name, seed);
+
+    // Drive an edge into reset at time zero, because the flops start from random values
+    rst_ni = 1'b0;
 
     s_tvalid = 1'b0;
     s_tdata = '0;

@@ -113,7 +113,10 @@ module tb_hash;
   // Compare results two cycles after each valid input
   always @(posedge clk) begin
     if (rst_n) begin
-      if (pipe_valid_delay[LATENCY-1]) begin
+      if (pipe_valid_delay[LATENCY-1] && pipe_expect.size() == 0) begin
+        errors++;
+        $display("  ERROR pipe hash valid with nothing expected");
+      end else if (pipe_valid_delay[LATENCY-1]) begin
         expect_t e;
         e = pipe_expect.pop_front();
         if (e.check) begin
@@ -131,7 +134,10 @@ module tb_hash;
           end
         end
       end
-      if (engine_valid_delay[LATENCY-1]) begin
+      if (engine_valid_delay[LATENCY-1] && engine_expect.size() == 0) begin
+        errors++;
+        $display("  ERROR engine hash valid with nothing expected");
+      end else if (engine_valid_delay[LATENCY-1]) begin
         expect_t e;
         e = engine_expect.pop_front();
         if (e.check) begin
@@ -194,6 +200,8 @@ module tb_hash;
                            logic [KEY_BYTES-1:0] mask);
     hash_cfg_t cfg;
     @(negedge clk);
+    pipe_valid = 1'b0;
+    engine_valid = 1'b0;
     cfg.polynomial = polynomial;
     cfg.byte_mask = mask;
     cfg_write = '0;
