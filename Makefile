@@ -10,9 +10,12 @@ YOSYS ?= yosys
 
 TOPS := ingress egress
 LINT_FLAGS := --lint-only -Wall $(DTX_ROOT)/rtl/lint/verilator.vlt
-UNIT_TESTS := frontend parser reorder config hash exact ternary lpm stateful stage deparser output
+UNIT_TESTS := output stage deparser parser exact hash lpm stateful ternary config reorder frontend
+MUTANT_CI_UNITS := config deparser exact frontend output parser reorder stateful ternary
+JOBS ?= $(shell nproc)
+export JOBS
 
-.PHONY: all lint test unit top top-full elab elab-ingress elab-egress model formal mutants synth clean
+.PHONY: all lint test unit top top-full elab elab-ingress elab-egress model formal mutants mutants-ci synth clean
 SYN_BLOCKS := stage deparser output parser
 
 all: lint test elab
@@ -44,9 +47,13 @@ top-full:
 	  insert_stream cpu_slow random_traffic:1 random_traffic:2 random_traffic:3 random_traffic:4" \
 	  bash dv/scripts/run_top.sh
 
-# One-line RTL faults from dv/mutants/mutants.tsv, each run against its unit testbench
+# One-line RTL faults from dv/mutants/mutants.tsv, each run against its unit testbench or proof
 mutants:
-	@python3 scripts/run_mutants.py --jobs $(shell nproc)
+	@python3 scripts/run_mutants.py --jobs $(JOBS)
+
+# The rows of the units whose faults are all resolved, which CI runs
+mutants-ci:
+	@python3 scripts/run_mutants.py --jobs $(JOBS) --units $(MUTANT_CI_UNITS)
 
 # Elaborate every build in Yosys and check the netlist
 elab: elab-ingress elab-egress

@@ -102,19 +102,31 @@ def main():
         chosen = set(tuple(line.split("\t")) for line in out.splitlines())
         return [e for e in entries if (str(e[0]), str(e[1])) in chosen]
 
-    drawn = shuf(control, args.count // 2) + shuf(data, args.count - args.count // 2)
+    # Draw again only to add rows, never to replace the committed ones
     table = pathlib.Path(args.table)
+    rows = []
+    first = 1
     if table.exists():
-        print(f"draw: {table} exists; later draws only add rows, so nothing is written")
-        return 1
-    rows = ["# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL.",
-            "# id\tfile\tline\tclass\told\tnew\ttest"]
-    for index, (path, number, text) in enumerate(drawn, start=1):
+        existing = [line.split("\t") for line in table.read_text().splitlines()
+                    if line and not line.startswith("#")]
+        taken = {(fields[1], fields[2]) for fields in existing}
+        control = [e for e in control if (str(e[0]), str(e[1])) not in taken]
+        data = [e for e in data if (str(e[0]), str(e[1])) not in taken]
+        first = max(int(fields[0][1:]) for fields in existing) + 1
+        rows = table.read_text().splitlines()
+        print(f"draw: {table} holds {len(existing)} rows, adding {args.count} more")
+    else:
+        rows = ["# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL.",
+                "# id\tfile\tline\tclass\told\tnew\ttest\tresolution"]
+
+    drawn = shuf(control, args.count // 2) + shuf(data, args.count - args.count // 2)
+    for index, (path, number, text) in enumerate(drawn, start=first):
         old_op, new_op = pick_operator(text.split("//")[0])
         new_text = text.replace(old_op, new_op, 1)
         unit = test_for(path)
         klass = "control" if CONTROL_WORDS.search(text) else "data"
-        rows.append(f"M{index:02d}\t{path}\t{number}\t{klass}\t{text.strip()}\t{new_text.strip()}\t{unit}")
+        rows.append(f"M{index:02d}\t{path}\t{number}\t{klass}\t{text.strip()}\t{new_text.strip()}\t"
+                    f"{unit}\topen")
     table.write_text("\n".join(rows) + "\n")
     print(f"draw: wrote {len(drawn)} rows to {table}")
     return 0
