@@ -15,7 +15,7 @@ MUTANT_CI_UNITS := config deparser exact frontend output parser reorder stateful
 JOBS ?= $(shell nproc)
 export JOBS
 
-.PHONY: all lint test unit top top-full elab elab-ingress elab-egress model formal mutants mutants-ci synth clean
+.PHONY: all lint test unit top top-full elab elab-ingress elab-egress model formal mutants mutants-check mutants-ci synth clean
 SYN_BLOCKS := stage deparser output parser
 
 all: lint test elab
@@ -50,6 +50,10 @@ top-full:
 # One-line RTL faults from dv/mutants/mutants.tsv, each run against its unit testbench or proof
 mutants:
 	@python3 scripts/run_mutants.py --jobs $(JOBS)
+
+# Report the rows whose line has moved or is gone, without building
+mutants-check:
+	@python3 scripts/run_mutants.py --check-lines
 
 # The rows of the units whose faults are all resolved, which CI runs
 mutants-ci:

@@ -47,6 +47,22 @@ def locate(row, root):
     return min(matches, key=lambda n: abs(n - row["line"]))
 
 
+def update_lines(table, root):
+    """Rewrite the line number of every moved row, leaving its text as it is."""
+    lines = pathlib.Path(table).read_text().splitlines()
+    for index, text in enumerate(lines):
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        row = dict(path=fields[1], line=int(fields[2]), old=fields[4])
+        line = locate(row, root)
+        if line is not None and line != row["line"]:
+            fields[2] = str(line)
+            lines[index] = "\t".join(fields)
+            print(f"mutant {fields[0]}: line number set to {line}")
+    pathlib.Path(table).write_text("\n".join(lines) + "\n")
+
+
 def make_copy(row, root, work, line):
     copy = work / "tree"
     if copy.exists():
@@ -153,6 +169,10 @@ def main():
     parser.add_argument("--units", nargs="*", help="run only the rows of these testbenches")
     parser.add_argument("--only", nargs="*", help="run only these row ids")
     parser.add_argument("--jobs", type=int, default=2, help="rows run at once")
+    parser.add_argument("--check-lines", action="store_true",
+                        help="only report whether each row still applies to the RTL")
+    parser.add_argument("--update-lines", action="store_true",
+                        help="with --check-lines, write moved line numbers into the table")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd().resolve()
@@ -165,6 +185,23 @@ def main():
     if not rows:
         print("mutants: no row selected, so the run fails")
         return 1
+
+    # Check that every row still finds its line after RTL changes
+    if args.check_lines:
+        gone = 0
+        for row in rows:
+            line = locate(row, root)
+            if line is None:
+                gone += 1
+                print(f"mutant {row['id']}: no longer applies, '{row['old']}' is gone from {row['path']}")
+            elif line != row["line"]:
+                print(f"mutant {row['id']}: applies at line {line} of {row['path']} (table says {row['line']})")
+            else:
+                print(f"mutant {row['id']}: applies at line {line} of {row['path']}")
+        print(f"mutants: {len(rows) - gone} rows apply, {gone} no longer apply")
+        if args.update_lines:
+            update_lines(args.table, root)
+        return 0 if gone == 0 else 1
 
     # Each parallel row builds with its share of the compile threads
     os.environ.setdefault("CCACHE_DIR", str(build.parent / "ccache"))
