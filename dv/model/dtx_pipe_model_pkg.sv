@@ -5,6 +5,528 @@ package dtx_pipe_model_pkg;
   import dtx_pkg::*;
   import dtx_model_pkg::*;
 
+  // Ternary, LPM and stateful memory model
+
+  localparam longint unsigned TABLE_NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // Ternary entry as it sits in the token data
+  localparam int unsigned TCAM_ENTRIES = 512;
+  localparam int unsigned TCAM_KEY_BITS = 160;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [1:0]               epoch_mask;
+    action_id_t               action_id;
+    action_data_t             action_data;
+    logic [TCAM_KEY_BITS-1:0] value;
+    logic [TCAM_KEY_BITS-1:0] care;
+  } tcam_entry_t;
+
+  // LPM memories
+  localparam int unsigned SEGMENT_ROW_BITS = 128;
+  localparam int unsigned POOL_ROW_BITS = 384;
+  localparam int unsigned RECORD_BITS = 69;
+  localparam int unsigned TRIE_BITS = 17;
+  localparam int unsigned TRIE_LEVEL_SIZE = 8192;
+  localparam int unsigned MEM_SEGMENT = 0;
+  localparam int unsigned MEM_POOL = 1;
+  localparam int unsigned MEM_RECORD = 2;
+  localparam int unsigned MEM_TRIE0 = 8;
+
+  // Stateful memories
+  localparam int unsigned SF_ENTRIES = 4096;
+  localparam int unsigned SF_METERS = 1024;
+  localparam int unsigned METER_BITS = 208;
+
+  typedef struct packed {
+    logic [31:0] last;
+    logic [39:0] tp;
+    logic [39:0] tc;
+    logic [23:0] pbs;
+    logic [23:0] cbs;
+    logic [23:0] pir;
+    logic [23:0] cir;
+  } meter_word_t;
+
+  typedef enum int {
+    SF_MEM_REGISTER,
+    SF_MEM_COUNTER,
+    SF_MEM_METER
+  } sf_memory_e;
+
+  // One stateful operation of a packet, applied once the packet is matched
+  typedef struct {
+    int                    stage;
+    sf_memory_e            memory;
+    int                    index;
+    logic [METER_BITS-1:0] after;
+    bit                    changes;
+    bit                    needs_time;
+  } sf_update_t;
+
+  // One ternary or LPM write token on its way through the pipe
+  class dtx_table_write;
+    token_t token;
+    longint unsigned issue_cycle;
+    longint unsigned done_cycle;
+  endclass
+
+  // One register or counter read token, checked after the traffic has been matched
+  typedef struct {
+    int          stage;
+    sf_memory_e  memory;
+    int          index;
+    logic [127:0] value;
+  } sf_read_t;
+
+  class dtx_table_model;
+
+    bit egress_build;
+
+    // Table contents with every folded write applied
+    tcam_entry_t ternary[int];
+    logic [SEGMENT_ROW_BITS-1:0] segment[int];
+    logic [POOL_ROW_BITS-1:0] pool[int];
+    logic [RECORD_BITS-1:0] records[int];
+    logic [TRIE_BITS-1:0] trie[int];
+    int folded;
+
+    // Writes not yet seen by every packet
+    dtx_table_write writes[$];
+
+    // Stateful memories and the values each entry has taken
+    logic [63:0] registers[int];
+    logic [127:0] counters[int];
+    logic [METER_BITS-1:0] meters[int];
+    logic [METER_BITS-1:0] history[string][$];
+    sf_read_t reads[$];
+
+    function new(bit egress = 1'b0);
+      egress_build = egress;
+      reset();
+    endfunction
+
+    function void reset();
+      ternary.delete();
+      segment.delete();
+      pool.delete();
+      records.delete();
+      trie.delete();
+      writes.delete();
+      registers.delete();
+      counters.delete();
+      meters.delete();
+      history.delete();
+      reads.delete();
+      folded = 0;
+    endfunction
+
+    local function stage_features_t features(int stage);
+      if (stage < 0) return '0;
+      if (egress_build) return (stage < int'(EGRESS_STAGES)) ? EGRESS_FEATURES[stage] : '0;
+      return (stage < int'(INGRESS_STAGES)) ? INGRESS_FEATURES[stage] : '0;
+    endfunction
+
+    local function string entry_name(int stage, sf_memory_e memory, int index);
+      return $sformatf("%0d_%s_%0d", stage, memory.name(), index);
+    endfunction
+
+    // Table writes
+
+    // Take a write token as it is queued; stateful writes are applied at once
+    function void token_written(token_t token, longint unsigned cycle);
+      dtx_table_write write;
+      int stage;
+      int index;
+      stage = int'(token.stage);
+      case (token.op)
+        TOK_TERNARY_WRITE, TOK_LPM_WRITE: begin
+          write = new();
+          write.token = token;
+          write.issue_cycle = cycle;
+          write.done_cycle = TABLE_NEVER;
+          writes.push_back(write);
+        end
+        TOK_REG_WRITE: begin
+          index = int'(token.addr[11:0]);
+          registers[stage*SF_ENTRIES+index] = token.data[63:0];
+          history[entry_name(stage, SF_MEM_REGISTER, index)].push_back(METER_BITS'(token.data[63:0]));
+        end
+        TOK_COUNTER_WRITE: begin
+          index = int'(token.addr[11:0]);
+          counters[stage*SF_ENTRIES+index] = token.data[127:0];
+          history[entry_name(stage, SF_MEM_COUNTER, index)].push_back(METER_BITS'(token.data[127:0]));
+        end
+        TOK_METER_WRITE: begin
+          index = int'(token.addr[9:0]);
+          meters[stage*SF_METERS+index] = token.data[METER_BITS-1:0];
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // A read token queued at issue_cycle has returned, so every earlier write is in place
+    function void fence(longint unsigned issue_cycle, longint unsigned done_cycle);
+      foreach (writes[i]) begin
+        if (writes[i].issue_cycle <= issue_cycle && writes[i].done_cycle == TABLE_NEVER)
+          writes[i].done_cycle = done_cycle;
+      end
+    endfunction
+
+    // Fold the writes that every packet still in flight has seen
+    function void compact(longint unsigned oldest_in_cycle);
+      while (writes.size() > 0 && writes[0].done_cycle < oldest_in_cycle) begin
+        apply_write(writes[0].token);
+        void'(writes.pop_front());
+        folded++;
+      end
+    endfunction
+
+    local function void apply_write(token_t token);
+      int stage;
+      int memory;
+      int index;
+      stage  = int'(token.stage);
+      memory = int'(token.addr[23:20]);
+      index  = int'(token.addr[12:0]);
+      if (token.op == TOK_TERNARY_WRITE) begin
+        if (features(stage).ternary)
+          ternary[stage*TCAM_ENTRIES+int'(token.addr[8:0])] = token.data[$bits(tcam_entry_t)-1:0];
+        return;
+      end
+      if (!features(stage).lpm) return;
+      if (memory == MEM_SEGMENT) segment[index] = token.data[SEGMENT_ROW_BITS-1:0];
+      else if (memory == MEM_POOL) pool[index] = token.data[POOL_ROW_BITS-1:0];
+      else if (memory == MEM_RECORD) records[int'(token.addr[11:0])] = token.data[RECORD_BITS-1:0];
+      else if (memory == MEM_TRIE0) trie[int'(token.addr[7:0])] = token.data[TRIE_BITS-1:0];
+      else if (memory > MEM_TRIE0)
+        trie[(memory-MEM_TRIE0)*TRIE_LEVEL_SIZE+index] = token.data[TRIE_BITS-1:0];
+    endfunction
+
+    // Writes of the pending list that a packet admitted at in_cycle surely sees
+    function int definite(longint unsigned in_cycle);
+      int count;
+      count = 0;
+      foreach (writes[i]) if (writes[i].done_cycle < in_cycle) count = i + 1;
+      return count;
+    endfunction
+
+    // Writes of the pending list that a packet leaving at out_cycle may have seen
+    function int possible(longint unsigned out_cycle);
+      int count;
+      count = 0;
+      foreach (writes[i]) if (writes[i].issue_cycle <= out_cycle) count = i + 1;
+      return count;
+    endfunction
+
+    // Lookups on the tables after the first seen pending writes
+
+    local function bit pending_entry(int seen, token_op_e op, int stage, int memory, int index,
+                                     output logic [TOKEN_DATA_W-1:0] data);
+      bit found;
+      found = 1'b0;
+      data  = '0;
+      for (int i = 0; i < seen && i < writes.size(); i++) begin
+        token_t token;
+        int written;
+        token = writes[i].token;
+        if (token.op != op || int'(token.stage) != stage) continue;
+        if (op == TOK_TERNARY_WRITE) begin
+          written = int'(token.addr[8:0]);
+        end else begin
+          if (int'(token.addr[23:20]) != memory) continue;
+          written = (memory == MEM_RECORD) ? int'(token.addr[11:0]) :
+              (memory == MEM_TRIE0) ? int'(token.addr[7:0]) : int'(token.addr[12:0]);
+        end
+        if (written != index) continue;
+        found = 1'b1;
+        data  = token.data;
+      end
+      return found;
+    endfunction
+
+    function tcam_entry_t ternary_entry(int stage, int index, int seen);
+      logic [TOKEN_DATA_W-1:0] data;
+      if (pending_entry(seen, TOK_TERNARY_WRITE, stage, 0, index, data))
+        return data[$bits(tcam_entry_t)-1:0];
+      if (ternary.exists(stage * TCAM_ENTRIES + index)) return ternary[stage*TCAM_ENTRIES+index];
+      return '0;
+    endfunction
+
+    function logic [TOKEN_DATA_W-1:0] lpm_entry(int stage, int memory, int index, int seen);
+      logic [TOKEN_DATA_W-1:0] data;
+      if (!features(stage).lpm) return '0;
+      if (pending_entry(seen, TOK_LPM_WRITE, stage, memory, index, data)) return data;
+      data = '0;
+      if (memory == MEM_SEGMENT && segment.exists(index)) data = TOKEN_DATA_W'(segment[index]);
+      else if (memory == MEM_POOL && pool.exists(index)) data = TOKEN_DATA_W'(pool[index]);
+      else if (memory == MEM_RECORD && records.exists(index)) data = TOKEN_DATA_W'(records[index]);
+      else if (memory == MEM_TRIE0 && trie.exists(index)) data = TOKEN_DATA_W'(trie[index]);
+      else if (memory > MEM_TRIE0 && trie.exists((memory - MEM_TRIE0) * TRIE_LEVEL_SIZE + index))
+        data = TOKEN_DATA_W'(trie[(memory-MEM_TRIE0)*TRIE_LEVEL_SIZE+index]);
+      return data;
+    endfunction
+
+    // Lowest valid entry live in the epoch whose cared bits equal the key
+    function bit ternary_lookup(int stage, logic [TCAM_KEY_BITS-1:0] key, bit epoch, int seen,
+                                output action_id_t action_id, output action_data_t data);
+      int best;
+      tcam_entry_t entry;
+      best = TCAM_ENTRIES;
+      action_id = '0;
+      data = '0;
+      foreach (ternary[slot]) begin
+        if (slot / TCAM_ENTRIES != stage) continue;
+        entry = ternary_entry(stage, slot % TCAM_ENTRIES, seen);
+        if (ternary_hit(entry, key, epoch)) begin
+          best = slot % TCAM_ENTRIES;
+          break;
+        end
+      end
+      for (int i = 0; i < seen && i < writes.size(); i++) begin
+        int index;
+        if (writes[i].token.op != TOK_TERNARY_WRITE || int'(writes[i].token.stage) != stage)
+          continue;
+        index = int'(writes[i].token.addr[8:0]);
+        if (index >= best) continue;
+        entry = ternary_entry(stage, index, seen);
+        if (ternary_hit(entry, key, epoch)) best = index;
+      end
+      if (best == TCAM_ENTRIES) return 1'b0;
+      entry = ternary_entry(stage, best, seen);
+      action_id = entry.action_id;
+      data = entry.action_data;
+      return 1'b1;
+    endfunction
+
+    local function bit ternary_hit(tcam_entry_t entry, logic [TCAM_KEY_BITS-1:0] key, bit epoch);
+      return entry.valid && entry.epoch_mask[epoch] && ((key & entry.care) == (entry.value & entry.care));
+    endfunction
+
+    // IPv4: segment entry, then the pool entry of a pointer; returns the next hop
+    function int lpm4_next_hop(int stage, logic [31:0] address, int seen);
+      logic [SEGMENT_ROW_BITS-1:0] row;
+      logic [POOL_ROW_BITS-1:0] pool_row;
+      logic [15:0] entry;
+      int k;
+      int index;
+      row = lpm_entry(stage, MEM_SEGMENT, int'(address[31:19]), seen) [SEGMENT_ROW_BITS-1:0];
+      entry = row[16*address[18:16]+:16];
+      if (!entry[15]) return int'(entry[11:0]);
+
+      // Replace the low k bits of the block base with the next k address bits
+      k = int'(entry[14:11]) + 1;
+      index = (int'(entry[10:0]) * 128) & ~((1 << k) - 1);
+      index = index | int'((address[15:0] >> (16 - k)) & ((17'h1 << k) - 1));
+      pool_row = lpm_entry(stage, MEM_POOL, index / 32, seen) [POOL_ROW_BITS-1:0];
+      return int'(pool_row[12*(index%32)+:12]);
+    endfunction
+
+    // IPv6: walk the trie, keeping the next hop of the deepest entry read
+    function int lpm6_next_hop(int stage, logic [63:0] address, int seen);
+      logic [TRIE_BITS-1:0] entry;
+      int next_hop;
+      int child;
+      entry = lpm_entry(stage, MEM_TRIE0, int'(address[63:56]), seen) [TRIE_BITS-1:0];
+      next_hop = int'(entry[11:0]);
+      child = int'(entry[16:12]);
+      for (int level = 1; level < 8 && child != 0; level++) begin
+        entry = lpm_entry(stage, MEM_TRIE0 + level, child * 256 + int'(address[63-8*level-:8]), seen)
+            [TRIE_BITS-1:0];
+        next_hop = int'(entry[11:0]);
+        child = int'(entry[16:12]);
+      end
+      return next_hop;
+    endfunction
+
+    function logic [RECORD_BITS-1:0] lpm_record(int stage, int next_hop, int seen);
+      return lpm_entry(stage, MEM_RECORD, next_hop, seen) [RECORD_BITS-1:0];
+    endfunction
+
+    // Data a ternary or LPM read token returns, given the writes queued before it
+    function logic [TOKEN_DATA_W-1:0] table_read(token_t token, int seen);
+      int memory;
+      memory = int'(token.addr[23:20]);
+      if (token.op == TOK_TERNARY_READ) begin
+        if (!features(int'(token.stage)).ternary) return 'x;
+        return TOKEN_DATA_W'(ternary_entry(int'(token.stage), int'(token.addr[8:0]), seen));
+      end
+      if (!features(int'(token.stage)).lpm) return 'x;
+      case (memory)
+        MEM_SEGMENT:
+        return TOKEN_DATA_W'(lpm_entry(int'(token.stage), memory, int'(token.addr[12:0]), seen)
+                             [SEGMENT_ROW_BITS-1:0]);
+        MEM_POOL:
+        return TOKEN_DATA_W'(lpm_entry(int'(token.stage), memory, int'(token.addr[12:0]), seen)
+                             [POOL_ROW_BITS-1:0]);
+        MEM_RECORD:
+        return TOKEN_DATA_W'(lpm_entry(int'(token.stage), memory, int'(token.addr[11:0]), seen)
+                             [RECORD_BITS-1:0]);
+        MEM_TRIE0:
+        return TOKEN_DATA_W'(lpm_entry(int'(token.stage), memory, int'(token.addr[7:0]), seen)
+                             [TRIE_BITS-1:0]);
+        default: begin
+          if (memory > MEM_TRIE0)
+            return TOKEN_DATA_W'(lpm_entry(int'(token.stage), memory, int'(token.addr[12:0]), seen)
+                                 [TRIE_BITS-1:0]);
+          return 'x;
+        end
+      endcase
+    endfunction
+
+    // Stateful memory
+
+    // Run one operation on the state as it stands; nothing is stored until apply
+    function logic [63:0] execute(int stage, sf_op_e op, int index, logic [63:0] operand,
+                                  logic [15:0] length, logic [31:0] timestamp,
+                                  output sf_update_t update);
+      logic [63:0] value;
+      logic [127:0] counter;
+      update.stage = stage;
+      update.index = index;
+      update.changes = 1'b0;
+      update.needs_time = 1'b0;
+      update.memory = SF_MEM_REGISTER;
+      update.after = '0;
+      case (op)
+        SF_REG_READ, SF_REG_WRITE, SF_REG_ADD, SF_REG_MIN, SF_REG_MAX, SF_REG_CWRITE: begin
+          index = index % SF_ENTRIES;
+          update.index = index;
+          value = registers.exists(stage * SF_ENTRIES + index) ? registers[stage*SF_ENTRIES+index] : '0;
+          case (op)
+            SF_REG_WRITE: value = operand;
+            SF_REG_ADD: value = value + operand;
+            SF_REG_MIN: value = (operand < value) ? operand : value;
+            SF_REG_MAX: value = (operand > value) ? operand : value;
+            SF_REG_CWRITE: if (value == 0) value = operand;
+            default: ;
+          endcase
+          update.changes = (op != SF_REG_READ);
+          update.after = METER_BITS'(value);
+          return value;
+        end
+        SF_COUNT: begin
+          index = index % SF_ENTRIES;
+          update.index = index;
+          update.memory = SF_MEM_COUNTER;
+          counter = counters.exists(stage * SF_ENTRIES + index) ? counters[stage*SF_ENTRIES+index] : '0;
+          counter[127:64] = counter[127:64] + 1;
+          counter[63:0] = counter[63:0] + 64'(length);
+          update.changes = 1'b1;
+          update.after = METER_BITS'(counter);
+          return counter[127:64];
+        end
+        SF_METER, SF_METER_AWARE: begin
+          index = index % SF_METERS;
+          update.index = index;
+          update.memory = SF_MEM_METER;
+          update.changes = 1'b1;
+          update.needs_time = 1'b1;
+          return 64'(meter(stage, index, op == SF_METER_AWARE, operand[1:0], length, timestamp,
+                           update.after));
+        end
+        default: return '0;
+      endcase
+    endfunction
+
+    // Two-rate three-color marker with refill from the time since the last execution
+    local function logic [1:0] meter(int stage, int index, bit aware, logic [1:0] input_color,
+                                     logic [15:0] length, logic [31:0] timestamp,
+                                     output logic [METER_BITS-1:0] after);
+      meter_word_t word;
+      logic [31:0] elapsed;
+      longint unsigned committed;
+      longint unsigned peak;
+      longint unsigned size;
+      logic [1:0] color;
+      word = meters.exists(stage * SF_METERS + index) ? meters[stage*SF_METERS+index] : '0;
+      elapsed = timestamp - word.last;
+
+      // Refill both buckets, capped at their bursts
+      committed = longint'(word.tc) + longint'(word.cir) * longint'(elapsed);
+      peak = longint'(word.tp) + longint'(word.pir) * longint'(elapsed);
+      if (committed > (longint'(word.cbs) << 16)) committed = longint'(word.cbs) << 16;
+      if (peak > (longint'(word.pbs) << 16)) peak = longint'(word.pbs) << 16;
+
+      // Mark the packet and take its bytes
+      size = longint'(length) << 16;
+      if ((aware && input_color[1]) || peak < size) begin
+        color = 2'd2;
+      end else if ((aware && input_color == 2'd1) || committed < size) begin
+        color = 2'd1;
+        peak -= size;
+      end else begin
+        color = 2'd0;
+        committed -= size;
+        peak -= size;
+      end
+      word.tc = committed[39:0];
+      word.tp = peak[39:0];
+      word.last = timestamp;
+      after = word;
+      return color;
+    endfunction
+
+    function void apply(sf_update_t update);
+      if (!update.changes) return;
+      case (update.memory)
+        SF_MEM_REGISTER: registers[update.stage*SF_ENTRIES+update.index] = update.after[63:0];
+        SF_MEM_COUNTER: counters[update.stage*SF_ENTRIES+update.index] = update.after[127:0];
+        default: meters[update.stage*SF_METERS+update.index] = update.after;
+      endcase
+      if (update.memory != SF_MEM_METER) begin
+        string name;
+        name = entry_name(update.stage, update.memory, update.index);
+        if (!history.exists(name)) history[name].push_back('0);
+        history[name].push_back(update.after);
+      end
+    endfunction
+
+    // Record a register or counter read made while packets may still update the entry
+    function void read_returned(token_t token, logic [127:0] value);
+      sf_read_t read;
+      read.stage = int'(token.stage);
+      read.index = int'(token.addr[11:0]);
+      read.memory = (token.op == TOK_REG_READ) ? SF_MEM_REGISTER : SF_MEM_COUNTER;
+      read.value = (token.op == TOK_REG_READ) ? {64'h0, value[63:0]} : value;
+      reads.push_back(read);
+    endfunction
+
+    // Each read must equal a value that its entry took in serial execution
+    function int check_reads(ref string failures[$]);
+      int checked;
+      checked = 0;
+      foreach (reads[i]) begin
+        string name;
+        bit seen;
+        name = entry_name(reads[i].stage, reads[i].memory, reads[i].index);
+        seen = !history.exists(name) && reads[i].value == '0;
+        if (history.exists(name)) begin
+          foreach (history[name][j]) if (history[name][j][127:0] == reads[i].value) seen = 1'b1;
+        end
+        if (!seen)
+          failures.push_back($sformatf("%s read %h, never a value of the entry", name,
+                                       reads[i].value));
+        checked++;
+      end
+      reads.delete();
+      return checked;
+    endfunction
+
+    function logic [63:0] register_value(int stage, int index);
+      return registers.exists(stage * SF_ENTRIES + index) ? registers[stage*SF_ENTRIES+index] : '0;
+    endfunction
+
+    function logic [127:0] counter_value(int stage, int index);
+      return counters.exists(stage * SF_ENTRIES + index) ? counters[stage*SF_ENTRIES+index] : '0;
+    endfunction
+
+    function logic [METER_BITS-1:0] meter_value(int stage, int index);
+      return meters.exists(stage * SF_METERS + index) ? meters[stage*SF_METERS+index] : '0;
+    endfunction
+
+  endclass
+
   typedef byte unsigned byte_queue_t[$];
 
   localparam int unsigned STREAM_PUNT = 2;
@@ -48,6 +570,10 @@ package dtx_pipe_model_pkg;
     longint unsigned last_cycle;
     int index;
 
+    // Pipe-entry timestamp, known once the packet has left on a traffic-manager stream
+    longint unsigned timestamp;
+    bit timed;
+
     function new(int source, byte_queue_t frame, bit error_flag = 1'b0, bit channel = 1'b0,
                  string label = "");
       src = source;
@@ -59,6 +585,8 @@ package dtx_pipe_model_pkg;
       this.in_cycle = 0;
       this.last_cycle = 0;
       this.index = 0;
+      this.timestamp = 0;
+      this.timed = 1'b0;
     endfunction
   endclass
 
@@ -79,6 +607,10 @@ package dtx_pipe_model_pkg;
     bit parse_fail;
     bit unmodeled;
     int choices;
+
+    // Stateful updates to apply once the packet is matched
+    sf_update_t sf_updates[$];
+    bit sf_untimed;
 
     function string describe();
       return $sformatf(
@@ -131,6 +663,7 @@ package dtx_pipe_model_pkg;
   class dtx_pipe_model;
 
     dtx_parse_model parser;
+    dtx_table_model tables;
     bit egress_build;
     int num_stages;
 
@@ -172,17 +705,21 @@ package dtx_pipe_model_pkg;
     local int choice_value;
     local int choice_count;
     local bit unmodeled;
+    local int table_seen;
+    local logic [63:0] stage_result;
 
     function new(bit egress = 1'b0);
       egress_build = egress;
       num_stages = egress_build ? int'(EGRESS_STAGES) : int'(INGRESS_STAGES);
       parser = new();
+      tables = new(egress_build);
       reset();
     endfunction
 
     // Return to the state after reset
     function void reset();
       parser = new();
+      tables.reset();
       for (int b = 0; b < 2; b++) begin
         first_table[b] = '0;
         hdr_growth[b] = '0;
@@ -573,10 +1110,7 @@ package dtx_pipe_model_pkg;
         end
         OPD_HASH: return hashes[instr.select[1:0]] & width_mask(width);
         OPD_META: return meta_value(meta, int'(instr.select[4:0]), width);
-        OPD_STATEFUL: begin
-          unmodeled = 1'b1;
-          return '0;
-        end
+        OPD_STATEFUL: return stage_result[31:0] & width_mask(width);
         default:  return '0;
       endcase
     endfunction
@@ -683,6 +1217,113 @@ package dtx_pipe_model_pkg;
       meta.next_table = taken ? meta_word.next.next_true : meta_word.next.next_false;
     endfunction
 
+    // Ingress tables: ternary, LPM and stateful memory
+
+    // Pick once per prediction how many pending table writes the packet has seen
+    local function int table_writes_seen(dtx_packet packet, longint unsigned out_cycle);
+      int definite;
+      int possible;
+      if (table_seen >= 0) return table_seen;
+      definite = tables.definite(packet.in_cycle);
+      possible = tables.possible(out_cycle);
+      if (possible < definite) possible = definite;
+      table_seen = definite;
+      if (possible > definite) begin
+        int radix;
+        radix = possible - definite + 1;
+        table_seen = definite + (choice_value % radix);
+        choice_value = choice_value / radix;
+        choice_count = choice_count * radix;
+        choice_digits++;
+      end
+      lookup_keys.push_back("tables");
+      lookup_versions.push_back(tables.folded + table_seen);
+      return table_seen;
+    endfunction
+
+    // Look up a ternary or LPM table; a miss returns 0
+    local function bit table_lookup(int stage, int kind, key_t key, bit epoch, dtx_packet packet,
+                                    longint unsigned out_cycle, output action_id_t action_id,
+                                    output action_data_t data);
+      int seen;
+      int next_hop;
+      logic [RECORD_BITS-1:0] record;
+      action_id = '0;
+      data = '0;
+      seen = table_writes_seen(packet, out_cycle);
+      if (kind == int'(TABLE_TERNARY))
+        return tables.ternary_lookup(stage, key[KEY_W-1-:TCAM_KEY_BITS], epoch, seen, action_id,
+                                     data);
+      if (kind == int'(TABLE_LPM4)) next_hop = tables.lpm4_next_hop(stage, key[KEY_W-1-:32], seen);
+      else next_hop = tables.lpm6_next_hop(stage, key[KEY_W-1-:64], seen);
+      if (next_hop == 0) return 1'b0;
+      record = tables.lpm_record(stage, next_hop, seen);
+      action_id = record[68:64];
+      data = record[63:0];
+      return 1'b1;
+    endfunction
+
+    // Return 64 metadata bits from a start byte, big-endian, zero past byte 31
+    local function logic [63:0] meta_word64(meta_t meta, int first);
+      logic [META_BYTES-1:0][7:0] view;
+      logic [63:0] value;
+      view  = meta_bytes(meta);
+      value = '0;
+      for (int b = 0; b < 8; b++) begin
+        value = (value << 8) | ((first + b < int'(META_BYTES)) ? 64'(view[first+b]) : 64'h0);
+      end
+      return value;
+    endfunction
+
+    // Run the stateful operation of an action on the stage inputs
+    local function logic [63:0] stateful_step(bit epoch, int stage, table_cfg_t config_word,
+                                              action_id_t action_id, action_data_t data,
+                                              logic [NUM_HASHES-1:0][31:0] hashes, phv_t phv,
+                                              meta_t meta, dtx_packet packet,
+                                              dtx_expect expect_out);
+      meta_instr_t meta_word;
+      sf_instr_t instr;
+      logic [63:0] operand;
+      logic [63:0] result;
+      int index;
+      sf_update_t update;
+      meta_word = imem[epoch][stage][int'(action_id)*int'(ACTION_SLICES)+int'(ACTION_META_SLICE)]
+          [$bits(meta_instr_t)-1:0];
+      instr = meta_word.stateful;
+      if (!(instr.op inside {[SF_REG_READ : SF_METER_AWARE]})) return '0;
+
+      // Index from action data or a hash
+      case (config_word.sf_index_src)
+        SF_INDEX_DATA: index = int'((data >> config_word.sf_data_lsb) & 64'hFFF);
+        SF_INDEX_HASH: index = int'(hashes[config_word.sf_hash] & 32'hFFF);
+        default: return '0;
+      endcase
+      if (instr.op inside {SF_METER, SF_METER_AWARE}) index = index % SF_METERS;
+
+      // Operand
+      case (instr.src)
+        OPD_IMM: operand = 64'(instr.select);
+        OPD_DATA: operand = data;
+        OPD_CONTAINER:
+        operand = (int'(instr.select) < int'(NUM_CONTAINERS)) ?
+            64'(container_value(phv.data, int'(instr.select))) : 64'h0;
+        OPD_HASH: operand = 64'(hashes[instr.select[1:0]]);
+        OPD_META: operand = meta_word64(meta, int'(instr.select[4:0]));
+        default: operand = '0;
+      endcase
+
+      result = tables.execute(stage, instr.op, index, operand, meta.pkt_len, meta.timestamp,
+                              update);
+      if (update.needs_time && !packet.timed) expect_out.sf_untimed = 1'b1;
+      expect_out.sf_updates.push_back(update);
+      return result;
+    endfunction
+
+    // Apply the stateful updates of a matched packet, in pipe order
+    function void commit_stateful(dtx_expect matched);
+      foreach (matched.sf_updates[i]) tables.apply(matched.sf_updates[i]);
+    endfunction
+
     // Return whether a stage holds a table kind
     function bit stage_has(int stage, int kind);
       stage_features_t features;
@@ -715,6 +1356,8 @@ package dtx_pipe_model_pkg;
       choice_value = choice;
       choice_count = 1;
       unmodeled = 1'b0;
+      table_seen = -1;
+      expect_out.sf_untimed = 1'b0;
       lookup_keys.delete();
       lookup_versions.delete();
 
@@ -751,6 +1394,7 @@ package dtx_pipe_model_pkg;
       meta.pkt_len = 16'(length);
       meta.seq = seq_t'(packet.seq);
       meta.next_table = first_table[epoch];
+      meta.timestamp = 32'(packet.timestamp);
       if (result.fail) begin
         meta.reason = result.reason;
         if (punt_mask[result.reason]) meta.flags.punt = 1'b1;
@@ -777,7 +1421,11 @@ package dtx_pipe_model_pkg;
         if (!config_word.enable) continue;
         key = build_key(epoch, stage, kind, phv, meta);
         for (int h = 0; h < int'(NUM_HASHES); h++) begin
-          hashes[h] = crc32(hash[epoch][stage][h].polynomial, hash[epoch][stage][h].byte_mask, key);
+          key_t hashed;
+          hashed = key;
+          if (kind == int'(TABLE_EXACT)) hashed[KEY_W-EXACT_KEY_W-1:0] = '0;
+          hashes[h] = crc32(hash[epoch][stage][h].polynomial, hash[epoch][stage][h].byte_mask,
+                            hashed);
         end
         action_id   = config_word.default_action;
         action_data = config_word.default_data;
@@ -797,8 +1445,15 @@ package dtx_pipe_model_pkg;
             action_data = hit_data;
           end
         end else begin
-          unmodeled = 1'b1;
+          action_id_t   hit_id;
+          action_data_t hit_data;
+          if (table_lookup(stage, kind, key, epoch, packet, out_cycle, hit_id, hit_data)) begin
+            action_id   = hit_id;
+            action_data = hit_data;
+          end
         end
+        stage_result = stateful_step(epoch, stage, config_word, action_id, action_data, hashes,
+                                     phv, meta, packet, expect_out);
         run_action(epoch, stage, action_id, action_data, hashes, phv, meta);
       end
 
