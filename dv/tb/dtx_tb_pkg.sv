@@ -409,6 +409,24 @@ package dtx_tb_pkg;
     string program_name;
     bit counting;
 
+    // Ingress tables: traffic-manager outputs are held and checked in pipe-entry order, so
+    // that stateful updates replay as serial execution
+    typedef struct {
+      int              stream;
+      byte_queue_t     data;
+      logic [127:0]    user;
+      bit              error;
+      longint unsigned sop_cycle;
+      longint unsigned timestamp;
+      int              src;
+    } held_output_t;
+
+    bit stateful_order;
+    held_output_t held[$];
+    int held_count[NUM_SOURCES];
+    longint unsigned newest_stamp[NUM_SOURCES];
+    bit stamp_seen[NUM_SOURCES];
+
     function new(dtx_pipe_model predictor, virtual dtx_clock_if clock_if);
       model = predictor;
       clock = clock_if;
@@ -431,6 +449,73 @@ package dtx_tb_pkg;
       dumped = 0;
       dump_enabled = 1'b1;
       counting = 1'b1;
+      stateful_order = 1'b0;
+      held.delete();
+      foreach (held_count[s]) begin
+        held_count[s] = 0;
+        newest_stamp[s] = 0;
+        stamp_seen[s] = 1'b0;
+      end
+    endfunction
+
+    // Admission cycle of the oldest packet in flight
+    function longint unsigned oldest_in_cycle();
+      longint unsigned oldest;
+      oldest = NEVER;
+      foreach (pending[s]) begin
+        if (pending[s].size() > 0 && pending[s][0].in_cycle < oldest) oldest = pending[s][0].in_cycle;
+      end
+      return oldest;
+    endfunction
+
+    // Take one output, holding traffic-manager outputs until every earlier slot has left
+    function void receive(int stream, byte_queue_t data, logic [127:0] user, bit error,
+                          longint unsigned sop_cycle);
+      held_output_t output_record;
+      tm_user_t tm;
+      if (!stateful_order || stream >= int'(NUM_CHANNELS)) begin
+        check_output(stream, data, user, error, sop_cycle);
+        return;
+      end
+      tm = user[$bits(tm_user_t)-1:0];
+      output_record.stream = stream;
+      output_record.data = data;
+      output_record.user = user;
+      output_record.error = error;
+      output_record.sop_cycle = sop_cycle;
+      output_record.timestamp = longint'(tm.timestamp);
+      output_record.src = int'(tm.src);
+      if (output_record.src >= int'(NUM_SOURCES)) output_record.src = stream;
+      held.push_back(output_record);
+      held_count[output_record.src]++;
+      newest_stamp[output_record.src] = output_record.timestamp;
+      stamp_seen[output_record.src] = 1'b1;
+      release_held();
+    endfunction
+
+    // Check held outputs in timestamp order once no source can still send an earlier one
+    local function void release_held();
+      forever begin
+        int first;
+        bit ready;
+        held_output_t output_record;
+        first = -1;
+        foreach (held[i]) if (first < 0 || held[i].timestamp < held[first].timestamp) first = i;
+        if (first < 0) return;
+        ready = 1'b1;
+        for (int s = 0; s < int'(NUM_SOURCES); s++) begin
+          if (s == held[first].src) continue;
+          if (pending[s].size() > held_count[s] &&
+              !(stamp_seen[s] && newest_stamp[s] > held[first].timestamp))
+            ready = 1'b0;
+        end
+        if (!ready) return;
+        output_record = held[first];
+        held.delete(first);
+        held_count[output_record.src]--;
+        check_output(output_record.stream, output_record.data, output_record.user,
+                     output_record.error, output_record.sop_cycle);
+      end
     endfunction
 
     function void clear_latency();
@@ -527,8 +612,8 @@ package dtx_tb_pkg;
     endfunction
 
     // Check one output packet
-    function void receive(int stream, byte_queue_t data, logic [127:0] user, bit error,
-                          longint unsigned sop_cycle);
+    function void check_output(int stream, byte_queue_t data, logic [127:0] user, bit error,
+                               longint unsigned sop_cycle);
       int src;
       int seq;
       int position;
@@ -568,7 +653,10 @@ package dtx_tb_pkg;
         foreach (pending[src][i]) begin
           dtx_expect match;
           if (pending[src][i].seq != seq) continue;
-          match  = null;
+          match = null;
+          pending[src][i].timed = stream < int'(NUM_CHANNELS);
+          if (pending[src][i].timed)
+            pending[src][i].timestamp = longint'(user[$bits(tm_user_t)-1-:32]);
           epochs = model.epoch_candidates(pending[src][i].in_cycle);
           for (int e = 0; e < 2 && match == null; e++) begin
             if (!epochs[e]) continue;
@@ -620,6 +708,15 @@ package dtx_tb_pkg;
       matched++;
       dtx_report::pass();
 
+      // Apply the stateful updates, then fold table writes that no packet in flight predates
+      if (found.sf_untimed)
+        dtx_report::error($sformatf(
+                          "seq %0d of source %0d: meter executed on a punted packet, whose pipe timestamp is not visible",
+                          seq,
+                          packet.src
+                          ));
+      model.commit_stateful(found);
+
       // Check order within the source and stream, then retire
       if (packet.index <= last_index[packet.src][stream])
         dtx_report::error(
@@ -628,6 +725,7 @@ package dtx_tb_pkg;
       last_index[packet.src][stream] = packet.index;
       pending[packet.src].delete(position);
       if (counting) model.count(packet, found);
+      model.tables.compact(oldest_in_cycle());
 
       // Measure latency from start of packet in, or from the last beat for CPU packets
       if (stream < int'(NUM_CHANNELS)) begin
@@ -733,6 +831,16 @@ package dtx_tb_pkg;
     int next_tag;
     longint unsigned responses;
 
+    // Ingress tables: read tokens in flight, and staging words as last written so that a
+    // run of similar tokens rewrites only the words that change
+    token_t reads[int];
+    longint unsigned read_issue[int];
+    bit reuse_staging;
+    logic [31:0] staging[STAGING_WORDS];
+    bit staging_known[STAGING_WORDS];
+    int token_room;
+    int table_writes;
+
     function new(dtx_axil_driver master, dtx_pipe_model predictor, dtx_scoreboard board,
                  virtual dtx_clock_if clock_if);
       axil = master;
@@ -746,7 +854,19 @@ package dtx_tb_pkg;
     function void clear();
       outstanding.delete();
       next_tag = 1;
+      reads.delete();
+      read_issue.delete();
+      reuse_staging = 1'b0;
+      foreach (staging_known[i]) staging_known[i] = 1'b0;
+      token_room = 0;
+      table_writes = 0;
     endfunction
+
+    // Write a staging word, skipping it when it already holds the value
+    task write_staging(int word, logic [31:0] value);
+      if (reuse_staging && staging_known[word] && staging[word] == value) return;
+      write_reg(REG_STAGING + 16'(4 * word), value);
+    endtask
 
     // Write a register and check the response
     task write_reg(logic [15:0] address, logic [31:0] data, bit expect_okay = 1'b1);
@@ -754,6 +874,10 @@ package dtx_tb_pkg;
       axil.write(address, data, response);
       check_response($sformatf("write %04h", address), response, expect_okay);
       if (response == RESP_OKAY) begin
+        if (address >= REG_STAGING && address < REG_STAGING + 16'(4 * STAGING_WORDS)) begin
+          staging[(address-REG_STAGING)/4] = data;
+          staging_known[(address-REG_STAGING)/4] = 1'b1;
+        end
         if (address == REG_PUNT_MASK_LO) model.punt_mask[31:0] = data;
         if (address == REG_PUNT_MASK_HI) model.punt_mask[63:32] = data;
         if (address == REG_FRAME_LIMIT0) model.frame_limit[0] = int'(data);
@@ -792,8 +916,7 @@ package dtx_tb_pkg;
     task cfg_write(bit bank, int target, int stage, int index, logic [CFG_DATA_W-1:0] data,
                    int expect_okay = -1);
       bit allowed;
-      for (int word = 0; word < int'(STAGING_WORDS); word++)
-        write_reg(REG_STAGING + 16'(4 * word), data[32*word+:32]);
+      for (int word = 0; word < int'(STAGING_WORDS); word++) write_staging(word, data[32*word+:32]);
       allowed = model.cfg_write_allowed(bank, target, stage, index, scoreboard.inflight(bank) > 0);
       if (expect_okay >= 0) allowed = expect_okay[0];
       write_reg(REG_CFG_WRITE, {bank, 1'b0, 6'(target), 4'h0, 4'(stage), 16'(index)}, allowed);
@@ -834,18 +957,39 @@ package dtx_tb_pkg;
     task token(token_t command_word);
       logic [31:0] status;
       dtx_exact_command command;
-      for (int i = 0;; i++) begin
+      int key;
+      for (int i = 0; token_room == 0; i++) begin
         read_reg(REG_STATUS, status);
-        if (!status[STATUS_TOKEN_FULL_BIT]) break;
+        if (!status[STATUS_TOKEN_FULL_BIT]) begin
+          if (reuse_staging) begin
+            read_reg(REG_TOKEN_STATUS, status);
+            token_room = int'(TOKEN_QUEUE_DEPTH) - int'(status[4:0]);
+          end else begin
+            token_room = 1;
+          end
+          break;
+        end
         if (status[STATUS_RESP_VALID_BIT]) poll();
         if (i > 20000) begin
           dtx_report::error("token queue stays full");
           return;
         end
       end
+      token_room--;
       for (int word = 0; word < int'(TOKEN_DATA_W / 32); word++)
-        write_reg(REG_STAGING + 16'(4 * word), command_word.data[32*word+:32]);
+        write_staging(word, command_word.data[32*word+:32]);
       write_reg(REG_TOKEN_ADDR, 32'(command_word.addr));
+      key = int'(command_word.stage) * 256 + int'(command_word.tag);
+      if (command_word.op inside {TOK_TERNARY_WRITE, TOK_LPM_WRITE, TOK_REG_WRITE,
+                                  TOK_COUNTER_WRITE, TOK_METER_WRITE}) begin
+        model.tables.token_written(command_word, clock.cycle);
+        table_writes++;
+      end
+      if (command_word.op inside {TOK_TERNARY_READ, TOK_LPM_READ, TOK_REG_READ, TOK_COUNTER_READ,
+                                  TOK_METER_READ}) begin
+        reads[key] = command_word;
+        read_issue[key] = clock.cycle;
+      end
       if (token_is_command(command_word.op)) begin
         command = model.exact_issue(
             int'(command_word.stage),
@@ -882,9 +1026,13 @@ package dtx_tb_pkg;
         string expected;
         read_reg(REG_RESP_STATUS, status);
         if (!status[RESP_VALID_BIT]) return;
+        key = int'(status[RESP_STAGE_LSB+:4]) * 256 + int'(status[RESP_TAG_LSB+:8]);
+        if (reads.exists(key)) begin
+          read_response(key, status);
+          continue;
+        end
         write_reg(REG_RESP_POP, 32'h1);
         responses++;
-        key = int'(status[RESP_STAGE_LSB+:4]) * 256 + int'(status[RESP_TAG_LSB+:8]);
         if (!outstanding.exists(key)) begin
           dtx_report::error($sformatf(
                             "response for stage %0d tag %0d that was not issued",
@@ -916,15 +1064,110 @@ package dtx_tb_pkg;
     task wait_responses(int limit = 200000);
       longint unsigned start;
       start = clock.cycle;
-      while (outstanding.size() > 0) begin
+      while (outstanding.size() > 0 || reads.size() > 0) begin
         poll();
         if (clock.cycle - start > longint'(limit)) begin
-          dtx_report::error($sformatf("%0d commands without a response", outstanding.size()));
+          dtx_report::error($sformatf("%0d commands and %0d reads without a response",
+                                      outstanding.size(), reads.size()));
           outstanding.delete();
+          reads.delete();
           return;
         end
       end
     endtask
+
+    // Ingress tables: read tokens, fences and stateful reads
+
+    // Number of response data words that a read token fills
+    local function int read_words(token_t command_word);
+      case (command_word.op)
+        TOK_TERNARY_READ: return 13;
+        TOK_REG_READ: return 2;
+        TOK_COUNTER_READ: return 4;
+        TOK_METER_READ: return 7;
+        default: begin
+          case (int'(command_word.addr[23:20]))
+            MEM_SEGMENT: return 4;
+            MEM_POOL: return 12;
+            MEM_RECORD: return 3;
+            default: return 1;
+          endcase
+        end
+      endcase
+    endfunction
+
+    // Take the data of the oldest response, which answers a read token, and check it
+    local task read_response(int key, logic [31:0] status);
+      token_t command_word;
+      logic [TOKEN_DATA_W-1:0] data;
+      logic [TOKEN_DATA_W-1:0] expected;
+      int words;
+      command_word = reads[key];
+      words = read_words(command_word);
+      data = '0;
+      for (int word = 0; word < words; word++) read_reg(REG_RESP_DATA + 16'(4 * word), data[32*word+:32]);
+      write_reg(REG_RESP_POP, 32'h1);
+      responses++;
+      if (status_e'(status[RESP_STATUS_LSB+:4]) != STATUS_OK)
+        dtx_report::error($sformatf("read token %s to stage %0d: status %s", command_word.op.name(),
+                                    command_word.stage, status_e'(status[RESP_STATUS_LSB+:4])));
+
+      // Every write queued before the read is now in place
+      model.tables.fence(read_issue[key], clock.cycle);
+      case (command_word.op)
+        TOK_REG_READ, TOK_COUNTER_READ: model.tables.read_returned(command_word, data[127:0]);
+        TOK_METER_READ: begin
+          expected = TOKEN_DATA_W'(model.tables.meter_value(int'(command_word.stage),
+                                                            int'(command_word.addr[9:0])));
+          if (scoreboard.outstanding() == 0 && data !== expected)
+            dtx_report::error($sformatf("meter %0d of stage %0d reads %h, expected %h",
+                                        command_word.addr[9:0], command_word.stage,
+                                        data[METER_BITS-1:0], expected[METER_BITS-1:0]));
+          else dtx_report::pass();
+        end
+        default: begin
+          expected = model.tables.table_read(command_word, model.tables.possible(read_issue[key]));
+          if (!$isunknown(expected) && data !== expected)
+            dtx_report::error($sformatf("%s of stage %0d address %h reads %h, expected %h",
+                                        command_word.op.name(), command_word.stage,
+                                        command_word.addr, data[415:0], expected[415:0]));
+          else dtx_report::pass();
+        end
+      endcase
+      reads.delete(key);
+      read_issue.delete(key);
+    endtask
+
+    // Build a read or write token for a table of a stage
+    function token_t table_token(int stage, token_op_e op, logic [TOKEN_ADDR_W-1:0] address,
+                                 logic [TOKEN_DATA_W-1:0] data = '0);
+      token_t command_word;
+      command_word.stage = stage_t'(stage);
+      command_word.op = op;
+      command_word.tag = 8'(next_tag);
+      command_word.addr = address;
+      command_word.data = data;
+      next_tag = (next_tag % 255) + 1;
+      return command_word;
+    endfunction
+
+    // Queue a read behind every earlier write and wait for it, so that packets admitted from
+    // now on see those writes
+    task fence();
+      token(table_token(0, TOK_REG_READ, '0));
+      wait_responses();
+      model.tables.compact(scoreboard.oldest_in_cycle());
+    endtask
+
+    // Check the register and counter reads made under traffic against serial execution
+    function void check_stateful_reads();
+      string failures[$];
+      int checked;
+      checked = model.tables.check_reads(failures);
+      foreach (failures[i]) dtx_report::error(failures[i]);
+      if (failures.size() == 0 && checked > 0) dtx_report::pass();
+      $display("[%0t] %0d stateful reads checked against serial execution", $time, checked);
+    endfunction
 
     // Issue the table entries of a program
     task insert_entries(dtx_program program_file);
@@ -938,6 +1181,7 @@ package dtx_tb_pkg;
         if (outstanding.size() > 64) poll();
       end
       wait_responses();
+      if (table_writes > 0) fence();
     endtask
 
     // Compare the hardware counters with the model
@@ -968,6 +1212,52 @@ package dtx_tb_pkg;
       if (value !== 32'(expected))
         dtx_report::error($sformatf("counter %s is %0d, expected %0d", name, value, expected));
       else dtx_report::pass();
+    endfunction
+  endclass
+
+  // Ingress tables: one random test configuration, randomized once per test
+  class dtx_ingress_config;
+    rand int unsigned route_block;
+    rand int unsigned routes16;
+    rand int unsigned routes24;
+    rand int unsigned acl_rules;
+    rand int unsigned frames;
+    rand int unsigned small_percent;
+    rand int unsigned large_percent;
+    rand int unsigned error_percent;
+    rand int unsigned unrouted_percent;
+    rand int unsigned acl_percent;
+    rand int unsigned ready_percent;
+    rand int unsigned hold_cycles;
+    rand bit paced;
+    rand bit commit_midway;
+
+    constraint c_program {route_block inside {[64 : 1500]};}
+    constraint c_tables {
+      routes16 inside {[4 : 24]};
+      routes24 inside {[2 : 12]};
+      acl_rules inside {[4 : 40]};
+    }
+    constraint c_traffic {
+      frames inside {[400 : 900]};
+      small_percent + large_percent <= 90;
+      small_percent inside {[10 : 70]};
+      large_percent inside {[0 : 30]};
+      error_percent <= 4;
+      unrouted_percent <= 15;
+      acl_percent <= 30;
+    }
+    constraint c_backpressure {
+      ready_percent inside {[50 : 100]};
+      hold_cycles inside {0, [200 : 2000]};
+    }
+
+    function string describe();
+      return $sformatf(
+          "pool block %0d, %0d /16 and %0d /24 routes, %0d ACL rules, %0d frames (%0d%% small, %0d%% large), errors %0d%%, unrouted %0d%%, ACL hits %0d%%, ready %0d%%, hold %0d, paced %0d, commit %0d",
+          route_block, routes16, routes24, acl_rules, frames, small_percent, large_percent,
+          error_percent, unrouted_percent, acl_percent, ready_percent, hold_cycles, paced,
+          commit_midway);
     endfunction
   endclass
 

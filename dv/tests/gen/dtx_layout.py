@@ -18,6 +18,9 @@ GLOBAL_FIRST_TABLE = 1
 GLOBAL_HDR_GROWTH = 2
 
 TABLE_EXACT = 0
+TABLE_TERNARY = 1
+TABLE_LPM4 = 2
+TABLE_LPM6 = 3
 TABLE_END = 0xFF
 
 ALU_OPS = {
@@ -35,6 +38,17 @@ CSUM_OFF, CSUM_INCREMENTAL, CSUM_RECOMPUTE, CSUM_UDP = 0, 1, 2, 3
 TOK_EXACT_INSERT = 1
 TOK_EXACT_DELETE = 2
 TOK_EXACT_MODIFY = 3
+TOK_TERNARY_WRITE = 5
+TOK_LPM_WRITE = 7
+TOK_REG_WRITE = 9
+TOK_COUNTER_WRITE = 11
+TOK_METER_WRITE = 13
+
+SF_OPS = {"nop": 0, "reg_read": 1, "reg_write": 2, "reg_add": 3, "reg_min": 4, "reg_max": 5,
+          "reg_cwrite": 6, "count": 7, "meter": 8, "meter_aware": 9}
+SF_INDEX_NONE, SF_INDEX_DATA, SF_INDEX_HASH = 0, 1, 2
+
+LPM_SEGMENT, LPM_POOL, LPM_RECORD, LPM_TRIE0 = 0, 1, 2, 8
 
 RSN_NO_MATCH = 7
 RSN_REJECT_FIRST = 16
@@ -134,8 +148,13 @@ def hash_cfg(polynomial, byte_mask):
     return pack([(32, polynomial), (64, byte_mask)])
 
 
-def table_cfg(enable, default_action, default_data):
-    return pack([(1, enable), (5, default_action), (64, default_data), (2, 0), (2, 0), (6, 0)])
+def table_cfg(enable, default_action, default_data, index_src=0, hash_unit=0, data_lsb=0):
+    return pack([(1, enable), (5, default_action), (64, default_data), (2, index_src),
+                 (2, hash_unit), (6, data_lsb)])
+
+
+def sf_instr(op="nop", src="imm", select=0):
+    return pack([(4, SF_OPS[op]), (3, OPERANDS[src]), (7, select)])
 
 
 def alu_instr(op, src, select, imm):
@@ -157,9 +176,9 @@ def next_pred(kind=PRED_ALWAYS, container=0, bit_index=0, compare="eq", imm=0,
 
 
 def meta_instr(pred, disposition=DISP_NONE, reason=0, port=0, queue=0, session=0, trunc=0,
-               scratch=0):
-    return pack([(65, pred), (14, 0), (2, disposition), (6, reason), (21, port), (21, queue),
-                 (21, session), (21, trunc), (21, scratch)])
+               scratch=0, stateful=0):
+    return pack([(65, pred), (14, stateful), (2, disposition), (6, reason), (21, port),
+                 (21, queue), (21, session), (21, trunc), (21, scratch)])
 
 
 def emit_slice(containers):
@@ -194,3 +213,24 @@ def crc32(polynomial, data):
             if feedback:
                 register ^= polynomial
     return register
+
+
+def ternary_entry(valid, epoch_mask, action_id, action_data, value, care):
+    return pack([(1, valid), (2, epoch_mask), (5, action_id), (64, action_data), (160, value),
+                 (160, care)])
+
+
+def lpm_addr(memory, index):
+    return (memory << 20) | index
+
+
+def lpm_record(action_id, action_data):
+    return pack([(5, action_id), (64, action_data)])
+
+
+def trie_entry(child, next_hop):
+    return pack([(5, child), (12, next_hop)])
+
+
+def meter_entry(cir, pir, cbs, pbs, tc=0, tp=0, last=0):
+    return pack([(32, last), (40, tp), (40, tc), (24, pbs), (24, cbs), (24, pir), (24, cir)])

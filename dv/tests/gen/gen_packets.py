@@ -2,6 +2,7 @@
 """Test packet generator (Scapy)."""
 
 import argparse
+import ipaddress
 import json
 import os
 import random
@@ -214,6 +215,125 @@ def deep16(flows, rng):
     return packets
 
 
+def route_addresses(routes, v6=False):
+    """First and last address of every route, and the addresses just outside it."""
+    addresses = []
+    for text in routes:
+        network = ipaddress.ip_network(text)
+        first, last = int(network.network_address), int(network.broadcast_address)
+        top = (1 << (128 if v6 else 32)) - 1
+        for value in (first, last, first - 1, last + 1, (first + last) // 2):
+            if 0 <= value <= top:
+                addresses.append(str(ipaddress.ip_address(value)))
+    return addresses
+
+
+def dcfull_routed(dst, size, index, src="10.9.9.9", ttl=64, kind="udp", sport=None):
+    frame = Ether(dst=ROUTER_MAC, src=HOST_MAC)
+    if ":" in dst:
+        frame = frame / IPv6(src="2001:db8:99::1", dst=dst, hlim=ttl)
+    else:
+        frame = frame / IP(src=src, dst=dst, ttl=ttl)
+    if kind == "tcp":
+        frame = frame / TCP(sport=sport or 1000 + index, dport=443)
+    elif kind == "ssh":
+        frame = frame / TCP(sport=sport or 1000 + index, dport=22)
+    else:
+        frame = frame / UDP(sport=sport or 2000 + index, dport=53 if kind == "dns" else 9000)
+    return padded(frame, size, index)
+
+
+def dcfull(flows, rng):
+    packets = []
+    for index, dst in enumerate(route_addresses(flows["routes4"])):
+        packets.append((f"v4_{dst}", dcfull_routed(dst, 64 + 7 * index, index,
+                                                   kind=["udp", "tcp"][index % 2])))
+    for index, dst in enumerate(route_addresses(flows["routes6"], True)):
+        packets.append((f"v6_{dst}", dcfull_routed(dst, 80 + 5 * index, index)))
+    packets.append(("ttl1", dcfull_routed("10.1.5.1", 64, 1, ttl=1)))
+    packets.append(("hlim1", dcfull_routed("2001:db8:1::9", 90, 2, ttl=1)))
+    packets.append(("ttl0", dcfull_routed("10.1.5.1", 64, 3, ttl=0)))
+    packets.append(("dns_permit", dcfull_routed("10.1.5.2", 70, 4, src="10.9.1.5", kind="dns")))
+    packets.append(("src_deny", dcfull_routed("10.1.5.3", 70, 5, src="10.9.2.1")))
+    packets.append(("ssh_deny", dcfull_routed("10.2.0.4", 70, 6, src="10.5.0.1", kind="ssh")))
+    packets.append(("web_punt", dcfull_routed("10.1.200.9", 70, 7, src="10.5.0.1", kind="tcp")))
+    packets.append(("web_udp", dcfull_routed("10.1.200.9", 70, 8, src="10.5.0.1")))
+    packets.append(("epoch_rule", dcfull_routed("10.1.5.4", 70, 9, src="10.8.0.7")))
+    packets.append(("dns_deny", dcfull_routed("10.1.5.5", 70, 10, src="10.5.0.2", kind="dns")))
+    packets.append(("qos5", dcfull_routed("10.3.7.9", 100, 11)))
+    packets.append(("qos4", dcfull_routed("10.3.1.1", 100, 12)))
+    for src in flows["metered"]:
+        for color in range(3):
+            packets.append((f"meter_{src}_{color}", dcfull_routed("10.1.5.6", 200 + 300 * color,
+                                                                  13, src=src,
+                                                                  sport=4000 + color)))
+    for index, dst in enumerate(flows["registers"]):
+        packets.append((f"register_{dst}", dcfull_routed(dst, 64 + 20 * index, 14 + index,
+                                                         sport=5000 + 37 * index)))
+    for index, mac in enumerate(flows["l2"]):
+        frame = Ether(dst=mac, src=HOST_MAC) / IP(src="10.7.0.1", dst="10.200.0.2") / UDP()
+        packets.append((f"bridge{index}", padded(frame, 64 + 50 * index, index)))
+    packets.append(("flood", padded(Ether(dst="02:77:00:00:00:01") / IPv6() / UDP(), 80)))
+    packets.append(("arp", padded(Ether(dst="ff:ff:ff:ff:ff:ff") /
+                                  ARP(psrc="10.0.0.1", pdst="10.0.0.2"), 64)))
+    packets.append(("vlan_routed", padded(Ether(dst=ROUTER_MAC) / Dot1Q(vlan=10) /
+                                          IP(dst="10.2.1.1") / UDP(), 80)))
+    return packets
+
+
+def dcfull_routes(flows, key, v6_key=None):
+    packets = []
+    for index, dst in enumerate(route_addresses(flows[key])):
+        packets.append((f"v4_{dst}", dcfull_routed(dst, 64 + (index % 8) * 9, index)))
+    if v6_key:
+        for index, dst in enumerate(route_addresses(flows[v6_key], True)):
+            packets.append((f"v6_{dst}", dcfull_routed(dst, 80 + (index % 8) * 9, index)))
+    return packets
+
+
+def edge_frames():
+    """Header ends at, before and past byte 256, and IPv4 with IHL 0 to 6."""
+    frames = []
+    for name, length, size in (("end_256", 242, 300), ("end_at_packet_end", 242, 256),
+                               ("end_255", 241, 300), ("cross_257", 243, 300),
+                               ("cross_at_packet_end", 243, 256), ("cross_far", 255, 400),
+                               ("short_64", 60, 128), ("short_4", 4, 64)):
+        header = bytes([0x11, length]) + bytes((7 * i) & 0xFF for i in range(2, 256))
+        frame = bytes(Ether(dst="02:10:00:00:00:01", src=HOST_MAC, type=0x88B5)) + header
+        frame = frame[:size] + bytes(max(0, size - len(frame)))
+        frames.append((name, frame))
+    for ihl in range(7):
+        options = [b"\x01" * 4] if ihl == 6 else []
+        frame = bytearray(bytes(padded(Ether(dst=ROUTER_MAC, src=HOST_MAC) /
+                                       IP(dst="10.1.0.5", options=options) / UDP(), 90)))
+        if ihl < 5:
+            frame[14] = 0x40 | ihl
+        frames.append((f"ihl{ihl}", frame))
+    return frames
+
+
+def mpls_five(flows):
+    """Five-label stacks topped by every label kind, six-label stacks, and pushes on IP."""
+    frames = []
+    for name, spec in flows["labels"].items():
+        if name.endswith("s"):
+            continue
+        frame = Ether(dst=ROUTER_MAC, src=HOST_MAC, type=0x8847) / MPLS(label=int(name), s=0,
+                                                                          ttl=20)
+        for depth in range(4):
+            frame = frame / MPLS(label=700 + depth, s=1 if depth == 3 else 0, ttl=9)
+        frames.append((f"five_{name}_{spec['kind']}", padded(frame / IP(dst="10.1.1.1") / UDP(),
+                                                             120)))
+        frame = Ether(dst=ROUTER_MAC, type=0x8847) / MPLS(label=int(name), s=0)
+        for depth in range(5):
+            frame = frame / MPLS(label=800 + depth, s=1 if depth == 4 else 0)
+        frames.append((f"six_{name}", padded(frame / IP() / UDP(), 120)))
+    for index, dst in enumerate(list(flows["fecs"])[:4]):
+        frames.append((f"push_{dst}", padded(Ether(dst=ROUTER_MAC) / IP(dst=dst, ttl=9) / UDP(),
+                                             90 + index)))
+    return frames
+
+
 def line_rate(name, flows, rng, size):
     """Deepest frames of the program that fit the size."""
     frames = []
@@ -254,7 +374,7 @@ def main():
     args = parser.parse_args()
     builders = {"datacenter": lambda f, r: datacenter_like(f, r, False),
                 "enterprise": lambda f, r: datacenter_like(f, r, True),
-                "provider": provider, "tunnel": tunnel, "deep16": deep16}
+                "provider": provider, "tunnel": tunnel, "deep16": deep16, "dcfull": dcfull}
     for name, build in builders.items():
         with open(os.path.join(args.cases, f"{name}.flows.json"), encoding="ascii") as handle:
             flows = json.load(handle)
@@ -266,6 +386,17 @@ def main():
                 write(os.path.join(args.cases, f"{name}_{size}.pkts"),
                       line_rate(name, flows, rng, size),
                       f"{size}-byte frames of the {name} program")
+        if name == "provider":
+            write(os.path.join(args.cases, "mpls_five.pkts"), mpls_five(flows),
+                  "five and six stacked MPLS labels of the provider program")
+        if name == "dcfull":
+            write(os.path.join(args.cases, "dcfull_routes.pkts"),
+                  dcfull_routes(flows, "extra_routes4", "extra_routes6"),
+                  "frames at the edges of the route-test routes")
+            write(os.path.join(args.cases, "dcfull_short.pkts"),
+                  dcfull_routes(flows, "short_routes4"), "frames at the edges of routes /0 to /7")
+    write(os.path.join(args.cases, "edge.pkts"), edge_frames(),
+          "header ends around byte 256 and IPv4 header lengths")
     return 0
 
 

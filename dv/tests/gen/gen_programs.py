@@ -8,6 +8,7 @@ import random
 import sys
 
 import dtx_layout as L
+import dtx_lpm
 
 SCRIPT = "dv/tests/gen/gen_programs.py"
 
@@ -55,6 +56,8 @@ class Program:
         self.hdr_growth = 0
         self.punt_reasons = [L.RSN_NO_MATCH, REASON_NO_ROUTE]
         self.flows = {}
+        self.other_tables = {}
+        self.table_tokens = []
 
     # Containers and headers
     def alloc(self, name, width):
@@ -86,16 +89,23 @@ class Program:
 
     # Stage side
     def action(self, stage, name, alu=None, port=None, queue=None, session=None,
-               disposition=L.DISP_NONE, reason=0, pred=None):
+               disposition=L.DISP_NONE, reason=0, pred=None, stateful=None):
         actions = self.actions.setdefault(stage, {})
         actions[name] = {"id": len(actions), "alu": alu or {}, "port": port, "queue": queue,
                          "session": session, "disposition": disposition, "reason": reason,
-                         "pred": pred if pred is not None else L.next_pred()}
+                         "pred": pred if pred is not None else L.next_pred(),
+                         "stateful": stateful}
         return actions[name]["id"]
 
-    def exact_table(self, stage, key, default, default_data=0):
+    def exact_table(self, stage, key, default, default_data=0, index=(0, 0, 0)):
         """Key is a list of crossbar selectors for key bytes 0 to 15."""
-        self.tables[stage] = {"key": key, "default": default, "data": default_data}
+        self.tables[stage] = {"key": key, "default": default, "data": default_data,
+                              "index": index}
+
+    def table(self, stage, kind, key, default, default_data=0, index=(0, 0, 0)):
+        """A ternary or LPM table; index is (source, hash unit, data lsb) of the stateful index."""
+        self.other_tables[(stage, kind)] = {"key": key, "default": default, "data": default_data,
+                                            "index": index}
 
     def entry(self, stage, key_bytes, action, data=0, mask=3):
         self.exact_entries.append((stage, key_bytes, self.actions[stage][action]["id"], data,
@@ -156,14 +166,16 @@ class Program:
             for unit, polynomial in enumerate(HASH_POLYNOMIALS):
                 lines.append(cfg_line(bank, L.CFG_HASH, stage, unit,
                                       L.hash_cfg(polynomial, (1 << 64) - 1)))
-        for stage, table in sorted(self.tables.items()):
+        tables = [((stage, L.TABLE_EXACT), table) for stage, table in self.tables.items()]
+        for (stage, kind), table in sorted(tables + list(self.other_tables.items())):
             selectors = table["key"] + [L.XBAR_ZERO] * (64 - len(table["key"]))
             for part in range(2):
-                lines.append(cfg_line(bank, L.CFG_XBAR, stage, L.TABLE_EXACT * 2 + part,
+                lines.append(cfg_line(bank, L.CFG_XBAR, stage, kind * 2 + part,
                                       L.xbar_slice(selectors[32 * part:32 * part + 32])))
             default = self.actions[stage][table["default"]]["id"]
-            lines.append(cfg_line(bank, L.CFG_TABLE, stage, L.TABLE_EXACT,
-                                  L.table_cfg(1, default, table["data"])))
+            source, unit, lsb = table.get("index", (0, 0, 0))
+            lines.append(cfg_line(bank, L.CFG_TABLE, stage, kind,
+                                  L.table_cfg(1, default, table["data"], source, unit, lsb)))
         for stage, actions in sorted(self.actions.items()):
             for action in actions.values():
                 instrs = [L.alu_instr("nop", "imm", 0, 0)] * L.NUM_CONTAINERS
@@ -175,9 +187,15 @@ class Program:
                     words = instrs[16 * part:16 * part + 16]
                     lines.append(cfg_line(bank, L.CFG_ACTION, stage, action["id"] * 8 + part,
                                           L.pack_array(30, words)))
+                stateful = 0
+                if action["stateful"]:
+                    op, src, select = action["stateful"]
+                    if src == "container":
+                        select = self.c(select)
+                    stateful = L.sf_instr(op, src, select)
                 meta = L.meta_instr(action["pred"], action["disposition"], action["reason"],
                                     meta_spec(action["port"]), meta_spec(action["queue"]),
-                                    meta_spec(action["session"]))
+                                    meta_spec(action["session"]), stateful=stateful)
                 lines.append(cfg_line(bank, L.CFG_ACTION, stage, action["id"] * 8 + 7, meta))
         return lines
 
@@ -203,6 +221,8 @@ class Program:
         for tag, (stage, key_bytes, action_id, data, mask) in enumerate(self.exact_entries):
             entry = L.exact_entry(mask, action_id, data, L.key_value(key_bytes))
             lines.append(token_line(stage, L.TOK_EXACT_INSERT, (tag + 1) & 0xFF, 0, entry))
+        for stage, op, addr, data in self.table_tokens:
+            lines.append(token_line(stage, op, 0, addr, data))
         return lines
 
     def register_lines(self):
@@ -732,8 +752,326 @@ def deep_vlan(rng):
     return prog
 
 
+# Data-center program with LPM routing, ternary ACLs and stateful memory
+REASON_ACL_DENY = L.RSN_ACTION_FIRST + 2
+REASON_ACL_PUNT = L.RSN_ACTION_FIRST + 3
+REASON_METER_RED = L.RSN_ACTION_FIRST + 4
+STAGE_LPM = 1
+STAGE_COUNT = 4
+STAGE_METER = 5
+STAGE_REGISTER = 7
+
+# Routes: prefix to (next hop, next-hop MAC low byte, port, queue)
+FULL_ROUTES4 = {"10.1.0.0/16": 1, "10.1.128.0/17": 2, "10.1.200.0/24": 3, "10.2.0.0/15": 4,
+                "172.16.0.0/12": 5, "192.168.1.0/24": 6, "10.3.0.0/16": 7, "10.3.7.0/25": 8}
+FULL_ROUTES6 = {"2001:db8:1::/48": 20, "2001:db8:2::/47": 21, "3000::/8": 22}
+
+# Extra routes of the route tests: every length from /8 to /32 in its own segments, with the
+# lengths above 16 nested in one segment, and IPv6 routes at and between stride boundaries
+EXTRA_ROUTES4 = dict([(f"20.{256 >> (p - 8)}.0.0/{p}", 32 + p) for p in range(9, 17)]
+                     + [("20.0.0.0/8", 40)]
+                     + [(f"30.0.{0 if p <= 24 else 5}.0/{p}", 32 + p) for p in range(17, 33)])
+EXTRA_ROUTES4.update({"40.0.0.0/9": 70, "40.128.0.0/9": 71, "41.0.0.0/15": 72,
+                      "41.1.255.0/24": 73, "41.2.0.0/24": 74})
+SHORT_ROUTES4 = dict([("0.0.0.0/0", 80)] + [(f"{128 >> (i - 1) if i else 0}.0.0.0/{i}", 80 + i)
+                                             for i in range(1, 8)])
+EXTRA_ROUTES6 = {"2600::/8": 90, "2401::/16": 91, "2402:100::/24": 92, "2403:100:200::/40": 93,
+                 "2403:100:200:300::/56": 94, "2403:100:200:300::/64": 95, "2410::/12": 96,
+                 "2420:10::/33": 97, "2440:10:8000::/47": 98, "2430:10:8000:fe::/63": 99,
+                 "2450:1:2:3::/64": 100}
+
+# ACL rules of stage 2, lowest index first: (name, action, epoch mask, fields)
+ACL_RULES = [
+    ("ttl_zero", "ttl_expired", 3, {"ipv4.vihl": (0x40, 0xF0), "ipv4.ttl_proto": (0x0000, 0xFF00)}),
+    ("dns_permit", "permit", 3, {"ipv4.vihl": (0x40, 0xF0), "ipv4.src": (0x0A090100, 0xFFFFFF00),
+                                 "ipv4.ttl_proto": (17, 0xFF), "udp.dport": (53, 0xFFFF)}),
+    ("src_deny", "deny", 3, {"ipv4.vihl": (0x40, 0xF0), "ipv4.src": (0x0A090000, 0xFFFF0000)}),
+    ("ssh_deny", "deny", 3, {"ipv4.vihl": (0x40, 0xF0), "ipv4.ttl_proto": (6, 0xFF),
+                             "tcp.ports": (22, 0xFFFF)}),
+    ("web_punt", "punt", 3, {"ipv4.vihl": (0x40, 0xF0), "ipv4.dst": (0x0A01C800, 0xFFFFFF00),
+                             "ipv4.ttl_proto": (6, 0xFF)}),
+    ("epoch0_deny", "deny", 1, {"ipv4.vihl": (0x40, 0xF0), "ipv4.src": (0x0A080000, 0xFFFFFF00)}),
+    ("epoch1_punt", "punt", 2, {"ipv4.vihl": (0x40, 0xF0), "ipv4.src": (0x0A080000, 0xFFFFFF00)}),
+    ("dns_deny", "deny", 3, {"ipv4.vihl": (0x40, 0xF0), "ipv4.ttl_proto": (17, 0xFF),
+                             "udp.dport": (53, 0xFFFF)}),
+]
+ACL_KEY = [("ipv4.vihl", 0, 1), "ipv4.src", "ipv4.dst", "ipv4.ttl_proto", "tcp.ports",
+           "udp.sport", "udp.dport"]
+
+# QoS rules of stage 3: (destination prefix as value and care, queue, mirror session)
+QOS_RULES = [((0x0A030700, 0xFFFFFF00), 5, 2), ((0x0A030000, 0xFFFF0000), 4, 1)]
+QOS_KEY = ["ipv4.src", "ipv4.dst"]
+
+# Metered sources: source address to (meter index, colour-aware)
+METERED = {"10.7.0.1": (1, False), "10.7.0.2": (2, False), "10.7.0.3": (3, False),
+           "10.7.0.4": (4, True), "10.7.0.5": (5, False)}
+
+# Register flows: destination to (operation, operand source, select, register index)
+REGISTER_FLOWS = {"10.1.9.1": ("reg_add", "imm", 1, 7), "10.1.9.2": ("reg_max", "container",
+                                                                      "udp.sport", 8),
+                  "10.1.9.3": ("reg_min", "container", "udp.sport", 9),
+                  "10.1.9.4": ("reg_write", "container", "udp.sport", 10),
+                  "10.1.9.5": ("reg_cwrite", "container", "udp.sport", 11),
+                  "10.1.9.6": ("reg_read", "imm", 0, 10),
+                  "10.1.9.7": ("reg_add", "meta", 10, 12)}
+
+
+def ternary_key(prog, layout, fields):
+    """Value and care of a 160-bit ternary key laid out as the crossbar builds it."""
+    value = care = 0
+    position = 0
+    for field in layout:
+        name, first, count = field if isinstance(field, tuple) else (field, 0, None)
+        width = L.container_width(prog.c(name))
+        count = width - first if count is None else count
+        field_value, field_care = fields.get(name, (0, 0))
+        shift = 8 * (20 - position - count)
+        value |= (field_value & ((1 << (8 * count)) - 1)) << shift
+        care |= (field_care & ((1 << (8 * count)) - 1)) << shift
+        position += count
+    return value & care, care
+
+
+def ip_address(text):
+    return int.from_bytes(bytes(int(x) for x in text.split(".")), "big")
+
+
+def datacenter_full(rng):
+    prog = Program("dcfull")
+    prog.header("eth", ETH, SEL_ETH, L.hdr_length(14), 14)
+    prog.header("push", VLAN, [], L.hdr_length(4))
+    prog.header("vlan0", VLAN, SEL_VLAN, L.hdr_length(4), 4)
+    prog.header("vlan1", VLAN, SEL_VLAN, L.hdr_length(4), 4)
+    prog.header("arp", ARP, [], L.hdr_length(28), 28)
+    prog.header("ipv4", IPV4, SEL_IPV4, IPV4_LENGTH, 20)
+    prog.header("ipv6", IPV6, SEL_IPV6, L.hdr_length(40), 40)
+    prog.header("tcp", TCP[:11], SEL_TCP, TCP_LENGTH, 20)
+    prog.header("udp", UDP, [], L.hdr_length(8), 8)
+    prog.start_state = "eth"
+    for name, target in (("ipv4", "ipv4"), ("ipv6", "ipv6"), ("vlan", "vlan0"),
+                         ("qinq", "vlan0"), ("arp", "arp")):
+        prog.edge("eth", {0: (ETH_TYPES[name], FULL)}, target)
+    prog.edge("eth", {}, accept=True)
+    for vlan, inner in (("vlan0", "vlan1"), ("vlan1", None)):
+        if inner:
+            prog.edge(vlan, {0: (0x8100, FULL)}, inner)
+        else:
+            prog.edge(vlan, {0: (0x8100, FULL)}, reject=REJECT_VLAN_DEPTH)
+        for name in ("ipv4", "ipv6", "arp"):
+            prog.edge(vlan, {0: (ETH_TYPES[name], FULL)}, name)
+        prog.edge(vlan, {}, accept=True)
+    prog.edge("arp", {}, accept=True)
+    ip_edges(prog, "ipv4", "ipv6", [(6, "tcp"), (17, "udp")])
+    tcp_edges(prog, "tcp", 4)
+    prog.edge("udp", {}, accept=True)
+    color = prog.alloc("meter.color", 1)
+    prog.checksums = [ipv4_checksums(prog)]
+    prog.first_table = 0x00
+    prog.hdr_growth = 0
+    ipv4_valid = L.next_pred(L.PRED_VALID_BIT, prog.c("ipv4.vihl"), next_true=0x12,
+                             next_false=0x13)
+
+    # Stage 0: L2 on the destination MAC
+    router = mac_bytes(ROUTER_MAC)
+    prog.action(0, "to_l3", pred=ipv4_valid)
+    prog.action(0, "l2_forward", port=("data", 6), pred=L.next_pred(next_true=0x40))
+    prog.action(0, "flood", port=("imm", 0xFF), pred=L.next_pred(next_true=0x40))
+    prog.exact_table(0, prog.key_of("eth.dmac_hi", "eth.dmac_lo"), "flood")
+    prog.entry(0, router, "to_l3")
+    l2 = {}
+    for index in range(8):
+        mac = [0x02, 0x10, 0x00, 0x00, 0x00, index]
+        port = 1 + rng.randrange(6)
+        prog.entry(0, mac, "l2_forward", port << 8)
+        l2[":".join(f"{b:02x}" for b in mac)] = port
+
+    # Stage 1: LPM routes of both families; IPv4 TTL expiry is an ACL rule
+    route_alu = {"eth.dmac_hi": ("set", "data", 0, 0), "eth.dmac_lo": ("set", "data", 4, 0),
+                 "eth.smac_hi": ("set", "container", "eth.dmac_hi", 0),
+                 "eth.smac_lo": ("set", "container", "eth.dmac_lo", 0)}
+    route = prog.action(1, "route", alu=dict(route_alu, **{"ipv4.ttl_proto": ("sub", "imm", 0,
+                                                                              0x0100)}),
+                        port=("data", 6), queue=("data", 7), pred=L.next_pred(next_true=0x21))
+    hl_check = L.next_pred(L.PRED_COMPARE, prog.c("ipv6.hl"), compare="eq", imm=0,
+                           next_true=0x30, next_false=0x40)
+    route6 = prog.action(1, "route6", alu=dict(route_alu, **{"ipv6.hl": ("sub", "imm", 0, 1)}),
+                         port=("data", 6), queue=("data", 7), pred=hl_check)
+    prog.action(1, "no_route", disposition=L.DISP_PUNT, reason=REASON_NO_ROUTE)
+    prog.table(1, L.TABLE_LPM4, prog.key_of("ipv4.dst"), "no_route")
+    prog.table(1, L.TABLE_LPM6, prog.key_of("ipv6.dst0", "ipv6.dst1"), "no_route")
+
+    def record(hop, action_id):
+        port, queue = 1 + hop % 6, hop % 8
+        return action_id, int.from_bytes(bytes([0x02, 0x20, 0, 0, hop >> 8, hop & 0xFF,
+                                                port, queue]), "big")
+
+    hops = sorted(set(FULL_ROUTES4.values()) | set(EXTRA_ROUTES4.values())
+                  | set(SHORT_ROUTES4.values()))
+    hops6 = sorted(set(FULL_ROUTES6.values()) | set(EXTRA_ROUTES6.values()))
+    records = {hop: record(hop, route) for hop in hops}
+    records.update({hop: record(hop, route6) for hop in hops6})
+    v4 = dtx_lpm.Ipv4Image(dtx_lpm.ipv4_routes(FULL_ROUTES4))
+    v6 = dtx_lpm.Ipv6Image(dtx_lpm.ipv6_routes(FULL_ROUTES6))
+    prog.table_tokens += dtx_lpm.image_tokens(STAGE_LPM, v4, v6, records)
+
+    # Stage 2: ACL with TTL expiry, permit, deny, punt and epoch-specific rules
+    prog.action(2, "permit", pred=L.next_pred(next_true=0x31))
+    prog.action(2, "deny", disposition=L.DISP_DROP, reason=REASON_ACL_DENY)
+    prog.action(2, "punt", disposition=L.DISP_PUNT, reason=REASON_ACL_PUNT)
+    prog.action(2, "ttl_expired", disposition=L.DISP_DROP, reason=REASON_TTL)
+    prog.table(2, L.TABLE_TERNARY, prog.key_of(*ACL_KEY[:1]) + key_bytes(prog, ACL_KEY[1:]),
+               "permit")
+    for index, (name, action, mask, fields) in enumerate(ACL_RULES):
+        value, care = ternary_key(prog, ACL_KEY, fields)
+        entry = L.ternary_entry(1, mask, prog.actions[2][action]["id"], 0, value, care)
+        prog.table_tokens.append((2, L.TOK_TERNARY_WRITE, index, entry))
+
+    # Stage 3: QoS on addresses; IPv6 hop-limit expiry in the exact table
+    prog.action(3, "qos", queue=("data", 7), session=("data", 6), pred=L.next_pred(next_true=0x40))
+    prog.action(3, "keep", pred=L.next_pred(next_true=0x40))
+    prog.action(3, "hl_expired", disposition=L.DISP_DROP, reason=REASON_TTL)
+    prog.table(3, L.TABLE_TERNARY, key_bytes(prog, QOS_KEY), "keep")
+    prog.exact_table(3, [], "hl_expired")
+    for index, ((dst, dst_care), queue, session) in enumerate(QOS_RULES):
+        value, care = ternary_key(prog, QOS_KEY, {"ipv4.dst": (dst, dst_care)})
+        entry = L.ternary_entry(1, 3, prog.actions[3]["qos"]["id"], (session << 8) | queue,
+                                value, care)
+        prog.table_tokens.append((3, L.TOK_TERNARY_WRITE, 10 + index, entry))
+
+    # Stage 4: packet and byte counters per egress port
+    ipv4_on = L.next_pred(L.PRED_VALID_BIT, prog.c("ipv4.vihl"), next_true=0x50)
+    prog.action(4, "count", stateful=("count", "imm", 0), pred=ipv4_on)
+    prog.exact_table(4, prog.key_of("meta.0"), "count", index=(L.SF_INDEX_DATA, 0, 0))
+    for port in list(range(1, 7)) + [0xFF]:
+        prog.entry(4, [port], "count", 0x100 + port)
+
+    # Stage 5: meters by source address, the colour going to a container
+    to_color = L.next_pred(next_true=0x60)
+    prog.action(5, "meter", alu={"meter.color": ("set", "stateful", 0, 0)},
+                stateful=("meter", "imm", 0), pred=to_color)
+    prog.action(5, "meter_aware", alu={"meter.color": ("set", "stateful", 0, 0)},
+                stateful=("meter_aware", "container", "udp.sport"), pred=to_color)
+    prog.action(5, "unmetered", pred=L.next_pred(next_true=0x70))
+    prog.exact_table(5, prog.key_of("ipv4.src"), "unmetered", index=(L.SF_INDEX_DATA, 0, 0))
+    for src, (meter, aware) in METERED.items():
+        prog.entry(5, list(ip_address(src).to_bytes(4, "big")),
+                   "meter_aware" if aware else "meter", meter)
+
+    # Stage 6: act on the colour
+    prog.action(6, "green", pred=L.next_pred(next_true=0x70))
+    prog.action(6, "yellow", queue=("imm", 7), pred=L.next_pred(next_true=0x70))
+    prog.action(6, "red", disposition=L.DISP_DROP, reason=REASON_METER_RED,
+                pred=L.next_pred(next_true=0x70))
+    prog.exact_table(6, [L.phv_byte(color)], "green")
+    prog.entry(6, [1], "yellow")
+    prog.entry(6, [2], "red")
+
+    # Stage 7: register programs, the new value going to the low source MAC bytes
+    prog.exact_table(7, prog.key_of("ipv4.dst"), "none", index=(L.SF_INDEX_DATA, 0, 0))
+    prog.action(7, "none")
+    for dst, (op, src, select, register) in REGISTER_FLOWS.items():
+        name = f"{op}_{src}"
+        if name not in prog.actions[7]:
+            prog.action(7, name, alu={"eth.smac_lo": ("set", "stateful", 0, 0)},
+                        stateful=(op, src, select))
+        prog.entry(7, list(ip_address(dst).to_bytes(4, "big")), name, register)
+
+    # Meters start from rates that the meter test overrides
+    for meter in range(1, 6):
+        entry = L.meter_entry(cir=256000, pir=512000, cbs=3000, pbs=6000)
+        prog.table_tokens.append((STAGE_METER, L.TOK_METER_WRITE, meter, entry))
+
+    prog.punt_reasons = [L.RSN_NO_MATCH]
+    prog.flows.update({"router_mac": ROUTER_MAC, "l2": l2, "routes4": FULL_ROUTES4,
+                       "routes6": FULL_ROUTES6, "extra_routes4": EXTRA_ROUTES4,
+                       "short_routes4": SHORT_ROUTES4, "extra_routes6": EXTRA_ROUTES6,
+                       "records": {str(h): [r[0], r[1]] for h, r in records.items()},
+                       "acl": [[n, a, m, {k: list(v) for k, v in f.items()}]
+                               for n, a, m, f in ACL_RULES],
+                       "qos": [[list(d), q, m] for d, q, m in QOS_RULES],
+                       "metered": {k: list(v) for k, v in METERED.items()},
+                       "registers": {k: list(v) for k, v in REGISTER_FLOWS.items()}})
+    return prog
+
+
+def header_edge(rng):
+    """A type-length header after Ethernet, to place the header end around byte 256."""
+    prog = Program("edge")
+    prog.header("eth", ETH, SEL_ETH, L.hdr_length(14), 14)
+    tlv = [("type_len", 0, 2), ("word", 4, 4), ("far", 60, 4)]
+    prog.header("tlv", tlv, [], L.hdr_length(field_offset=0, mask=0x00FF), 4)
+    prog.start_state = "eth"
+    prog.edge("eth", {0: (0x88B5, FULL)}, "tlv")
+    prog.edge("eth", {}, accept=True)
+    prog.edge("tlv", {}, accept=True)
+    prog.first_table = 0x00
+    prog.action(0, "forward", port=("imm", 3))
+    prog.exact_table(0, [], "forward")
+    prog.punt_reasons = [L.RSN_NO_MATCH]
+    return prog
+
+
+def key_bytes(prog, layout):
+    selectors = []
+    for field in layout:
+        name, first, count = field if isinstance(field, tuple) else (field, 0, None)
+        width = L.container_width(prog.c(name))
+        count = width - first if count is None else count
+        base = L.phv_byte(prog.c(name))
+        selectors.extend(base + first + i for i in range(count))
+    return selectors
+
+
+def route_update(base_routes4, new_routes4, base_routes6, new_routes6):
+    """Tokens that take the data-center tables from the base routes to base plus new routes."""
+    old_v4 = dtx_lpm.Ipv4Image(dtx_lpm.ipv4_routes(base_routes4))
+    old_v6 = dtx_lpm.Ipv6Image(dtx_lpm.ipv6_routes(base_routes6))
+    v4 = dtx_lpm.Ipv4Image(dtx_lpm.ipv4_routes({**base_routes4, **new_routes4}))
+    v6 = dtx_lpm.Ipv6Image(dtx_lpm.ipv6_routes({**base_routes6, **new_routes6}))
+    return dtx_lpm.image_tokens(STAGE_LPM, v4, v6, {}, old_v4, old_v6)
+
+
 PROGRAMS = {"datacenter": data_center, "provider": service_provider, "enterprise": enterprise,
-            "tunnel": tunnel, "deep16": deep_vlan}
+            "tunnel": tunnel, "deep16": deep_vlan, "dcfull": datacenter_full,
+            "edge": header_edge}
+
+
+# Route swap under traffic: 10.1.128.0/17 and 10.1.200.0/24 move to other next hops in a copy
+# of the segment row's arrays, published by one segment row write
+SWAP_ROUTES4 = {"10.1.128.0/17": 6, "10.1.200.0/24": 7}
+
+
+def route_files(folder):
+    """Token files of the route tests, each marked generated."""
+    files = {
+        "dcfull_routes": route_update(FULL_ROUTES4, EXTRA_ROUTES4, FULL_ROUTES6, EXTRA_ROUTES6),
+        "dcfull_short": route_update(FULL_ROUTES4, SHORT_ROUTES4, FULL_ROUTES6, {}),
+    }
+    base = dtx_lpm.Ipv4Image(dtx_lpm.ipv4_routes(FULL_ROUTES4))
+    alternate = dtx_lpm.Ipv4Image(dtx_lpm.ipv4_routes({**FULL_ROUTES4, **SWAP_ROUTES4}),
+                                  start_block=base.block)
+    row = 0x0A01 // dtx_lpm.SEGMENT_ROW
+    segments = range(row * dtx_lpm.SEGMENT_ROW, (row + 1) * dtx_lpm.SEGMENT_ROW)
+    used = set()
+    for segment in segments:
+        entry = alternate.segments.get(segment, 0)
+        if entry >> 15:
+            k = ((entry >> 11) & 0xF) + 1
+            start = (entry & 0x7FF) * dtx_lpm.POOL_BLOCK
+            used.update(index // dtx_lpm.POOL_ROW for index in range(start, start + (1 << k)))
+    tokens = [(STAGE_LPM, L.TOK_LPM_WRITE, L.lpm_addr(L.LPM_POOL, r), data)
+              for r, data in sorted(alternate.pool_rows().items()) if r in used]
+    tokens.append((STAGE_LPM, L.TOK_LPM_WRITE, L.lpm_addr(L.LPM_SEGMENT, row),
+                   alternate.segment_rows()[row]))
+    tokens.append((STAGE_LPM, L.TOK_LPM_WRITE, L.lpm_addr(L.LPM_SEGMENT, row),
+                   base.segment_rows()[row]))
+    files["dcfull_swap"] = tokens
+    for name, tokens in files.items():
+        lines = [f"# Generated by {SCRIPT}, do not edit", f"# {name}: {len(tokens)} tokens"]
+        lines += [token_line(stage, op, 0, addr, data) for stage, op, addr, data in tokens]
+        with open(os.path.join(folder, f"{name}.prog"), "w", encoding="ascii") as handle:
+            handle.write("\n".join(lines) + "\n")
+        print(f"gen_programs: {name}: {len(tokens)} tokens")
 
 
 def write_program(prog, folder, bank):
@@ -769,6 +1107,7 @@ def main():
         print(f"gen_programs: {name}: {len(prog.entries)} parser entries, "
               f"{len(prog.exact_entries)} exact entries, containers c8 {used[1]} "
               f"c16 {used[2]} c32 {used[4]}, emit {len(prog.emit)} -> {os.path.relpath(path)}")
+    route_files(args.out)
     return 0
 
 
