@@ -62,6 +62,7 @@ package dtx_pipe_model_pkg;
     logic [METER_BITS-1:0] after;
     bit                    changes;
     bit                    needs_time;
+    int                    color;
   } sf_update_t;
 
   // One ternary or LPM write token on its way through the pipe
@@ -100,6 +101,7 @@ package dtx_pipe_model_pkg;
     logic [METER_BITS-1:0] meters[int];
     logic [METER_BITS-1:0] history[string][$];
     sf_read_t reads[$];
+    longint unsigned colors[3];
 
     function new(bit egress = 1'b0);
       egress_build = egress;
@@ -119,6 +121,7 @@ package dtx_pipe_model_pkg;
       history.delete();
       reads.delete();
       folded = 0;
+      foreach (colors[i]) colors[i] = 0;
     endfunction
 
     local function stage_features_t features(int stage);
@@ -388,6 +391,7 @@ package dtx_pipe_model_pkg;
       update.needs_time = 1'b0;
       update.memory = SF_MEM_REGISTER;
       update.after = '0;
+      update.color = -1;
       case (op)
         SF_REG_READ, SF_REG_WRITE, SF_REG_ADD, SF_REG_MIN, SF_REG_MAX, SF_REG_CWRITE: begin
           index = index % SF_ENTRIES;
@@ -422,8 +426,9 @@ package dtx_pipe_model_pkg;
           update.memory = SF_MEM_METER;
           update.changes = 1'b1;
           update.needs_time = 1'b1;
-          return 64'(meter(stage, index, op == SF_METER_AWARE, operand[1:0], length, timestamp,
-                           update.after));
+          update.color = int'(meter(stage, index, op == SF_METER_AWARE, operand[1:0], length,
+                                    timestamp, update.after));
+          return 64'(update.color);
         end
         default: return '0;
       endcase
@@ -468,6 +473,7 @@ package dtx_pipe_model_pkg;
     endfunction
 
     function void apply(sf_update_t update);
+      if (update.color >= 0) colors[update.color]++;
       if (!update.changes) return;
       case (update.memory)
         SF_MEM_REGISTER: registers[update.stage*SF_ENTRIES+update.index] = update.after[63:0];

@@ -2,6 +2,8 @@
 """Scapy check of output packets."""
 
 import argparse
+import copy
+import ipaddress
 import json
 import os
 import struct
@@ -15,6 +17,7 @@ REASON_RUNT = 1
 REASON_TRUNCATED = 5
 REASON_BAD_LENGTH = 6
 REASON_TOO_DEEP = 8
+REASON_HDR_BEYOND_256 = 4
 REASON_TTL = 32
 REASON_NO_ROUTE = 33
 REJECT_VLAN_DEPTH = 16
@@ -141,6 +144,9 @@ class Expectation:
         self.punt = 0
         self.reason = 0
         self.fields = []
+        self.choices = []
+        self.metered = False
+        self.register = False
 
 
 def vlan_edit(expect, flows, tags):
@@ -372,29 +378,186 @@ def expect_deep(data, flows, program):
     return expect
 
 
+REASON_ACL_DENY = 34
+REASON_ACL_PUNT = 35
+REASON_METER_RED = 36
+ROUTE_SETS = {"dcfull": (), "dcfull_routes": ("extra_routes4", "extra_routes6"),
+              "dcfull_short": ("short_routes4",)}
+
+
+def longest_match(routes, address):
+    """Next hop of the longest route in {"prefix/len": hop} that covers address, or 0."""
+    best, hop = -1, 0
+    for text, next_hop in routes.items():
+        network = ipaddress.ip_network(text)
+        if address in network and network.prefixlen > best:
+            best, hop = network.prefixlen, next_hop
+    return hop
+
+
+def field_match(data, offset, width, value, care):
+    return int.from_bytes(data[offset:offset + width], "big") & care == value & care
+
+
+def acl_outcomes(data, l3, flows):
+    """Possible ACL results: the first rule live in both epochs, or each epoch's first rule."""
+    ihl = 4 * (data[l3] & 0xF)
+    l4 = l3 + ihl
+    proto = data[l3 + 9]
+    fields = {"ipv4.vihl": (l3, 1), "ipv4.src": (l3 + 12, 4), "ipv4.dst": (l3 + 16, 4),
+              "ipv4.ttl_proto": (l3 + 8, 2)}
+    if proto == 6:
+        fields["tcp.ports"] = (l4, 4)
+    if proto == 17:
+        fields["udp.sport"] = (l4, 2)
+        fields["udp.dport"] = (l4 + 2, 2)
+    outcomes = {}
+    for epoch in (0, 1):
+        outcomes[epoch] = "permit"
+        for _, action, mask, rule in flows["acl"]:
+            if not mask >> epoch & 1:
+                continue
+            hit = True
+            for name, (value, care) in rule.items():
+                if name not in fields:
+                    hit = hit and care == 0
+                    continue
+                offset, width = fields[name]
+                hit = hit and field_match(data, offset, width, value, care)
+            if hit:
+                outcomes[epoch] = action
+                break
+    return set(outcomes.values())
+
+
+def expect_dcfull(data, flows, program):
+    """Data-center program with LPM routes, ACL, QoS, meters and registers."""
+    expect = Expectation(data)
+    frame = expect.frame
+    tags, etype, offset = split_l2(data, "datacenter")
+    if len(tags) > 2:
+        raise Malformed(REJECT_VLAN_DEPTH)
+    if etype == 0x0800:
+        ihl, proto = ipv4_header(data, offset)
+        if proto == 6:
+            need(data, offset + ihl + 13)
+            doff = data[offset + ihl + 12] >> 4
+            if doff > 9:
+                raise Malformed(REJECT_TCP_OPTIONS)
+            need(data, offset + ihl + 4 * doff)
+        elif proto == 17:
+            need(data, offset + ihl + 8)
+    elif etype == 0x86DD:
+        need(data, offset + 40)
+        if data[offset + 6] == 6:
+            need(data, offset + 40 + 13)
+            doff = data[offset + 40 + 12] >> 4
+            if doff > 9:
+                raise Malformed(REJECT_TCP_OPTIONS)
+            need(data, offset + 40 + 4 * doff)
+        elif data[offset + 6] == 17:
+            need(data, offset + 48)
+    elif etype == 0x0806:
+        need(data, offset + 28)
+    dmac = mac(data[0:6])
+    if dmac != flows["router_mac"]:
+        expect.port = flows["l2"].get(dmac, 0xFF)
+        return expect
+    if etype not in (0x0800, 0x86DD):
+        expect.punt, expect.reason = 1, REASON_NO_ROUTE
+        return expect
+    routes = dict(flows["routes4" if etype == 0x0800 else "routes6"])
+    for key in ROUTE_SETS[program]:
+        if key.endswith("4") == (etype == 0x0800):
+            routes.update(flows[key])
+    if etype == 0x0800:
+        address = ipaddress.ip_address(bytes(data[offset + 16:offset + 20]))
+    else:
+        address = ipaddress.ip_address(bytes(data[offset + 24:offset + 32]) + bytes(8))
+    hop = longest_match(routes, address)
+    if hop == 0:
+        expect.punt, expect.reason = 1, REASON_NO_ROUTE
+        return expect
+    frame[0:6] = bytes([0x02, 0x20, 0, 0, hop >> 8, hop & 0xFF])
+    frame[6:12] = data[0:6]
+    expect.port, expect.queue = 1 + hop % 6, hop % 8
+    if etype == 0x86DD:
+        frame[offset + 7] = (frame[offset + 7] - 1) & 0xFF
+        if frame[offset + 7] == 0:
+            expect.drop, expect.reason = 1, REASON_TTL
+        return expect
+    frame[offset + 8] = (frame[offset + 8] - 1) & 0xFF
+    set_ipv4_checksum(frame, offset)
+    if frame[offset + 8] == 0:
+        expect.drop, expect.reason = 1, REASON_TTL
+        return expect
+    outcomes = acl_outcomes(frame, offset, flows)
+    expect.choices = [(action, None) for action in sorted(outcomes)]
+    expect.base_queue = expect.queue
+    dst = int.from_bytes(data[offset + 16:offset + 20], "big")
+    for (value, care), queue, session in flows["qos"]:
+        if dst & care == value:
+            expect.queue, expect.session = queue, session
+            break
+    src = ".".join(str(b) for b in data[offset + 12:offset + 16])
+    expect.metered = src in flows["metered"]
+    expect.register = ".".join(str(b) for b in data[offset + 16:offset + 20]) in flows["registers"]
+    return expect
+
+
+def expect_edge(data, flows, program):
+    """Ethernet then a type-length header whose second byte is its length."""
+    expect = Expectation(data)
+    expect.port = 3
+    need(data, 14)
+    if struct.unpack("!H", data[12:14])[0] != 0x88B5:
+        return expect
+    length = data[15] if len(data) > 15 else 0
+    if 14 + max(length, 2) > 256:
+        raise Malformed(REASON_HDR_BEYOND_256)
+    need(data, 14 + max(length, 2))
+    if length < 4:
+        raise Malformed(REASON_BAD_LENGTH)
+    header = data[14:16] + (data[18:22] if length >= 8 else b"") + (
+        data[74:78] if length >= 64 else b"")
+    expect.frame = bytearray(data[:14] + header + data[14 + length:])
+    return expect
+
+
 EXPECTERS = {"datacenter": expect_routed, "enterprise": expect_routed,
-             "provider": expect_provider, "tunnel": expect_tunnel, "deep16": expect_deep}
+             "provider": expect_provider, "tunnel": expect_tunnel, "deep16": expect_deep,
+             "dcfull": expect_dcfull, "dcfull_routes": expect_dcfull,
+             "dcfull_short": expect_dcfull, "edge": expect_edge}
 
 
-def check_record(fields, flows_by_program):
-    (_, test, program, stream, src, seq, port, queue, session, drop, punt, reason, error, name,
-     in_hex, out_hex) = fields
-    data, out = bytes.fromhex(in_hex), bytes.fromhex(out_hex)
-    flows = flows_by_program[program]
+def candidates(expect):
+    """Outcomes that depend on the epoch or on stateful memory, each as an expectation."""
+    if not expect.choices:
+        return [expect]
+    options = []
+    for action, _ in expect.choices:
+        if action in ("deny", "punt"):
+            option = copy.deepcopy(expect)
+            option.queue, option.session = expect.base_queue, 0
+            if action == "deny":
+                option.drop, option.reason = 1, REASON_ACL_DENY
+            else:
+                option.punt, option.reason = 1, REASON_ACL_PUNT
+            options.append(option)
+            continue
+        colors = ["green", "yellow", "red"] if expect.metered else ["green"]
+        for color in colors:
+            option = copy.deepcopy(expect)
+            if color == "yellow":
+                option.queue = 7
+            elif color == "red":
+                option.drop, option.reason = 1, REASON_METER_RED
+            options.append(option)
+    return options
+
+
+def compare(expect, stream, port, queue, session, drop, punt, reason, out):
     failures = []
-    try:
-        if len(data) < 14:
-            raise Malformed(REASON_RUNT)
-        expect = EXPECTERS[program](data, flows, program)
-    except Malformed as error_case:
-        expect = Expectation(data)
-        expect.reason = error_case.reason
-        expect.punt = int(error_case.reason in PUNT_REASONS)
-        expect.drop = 1 - expect.punt
-        expect.fields.append(f"left unchanged, reason {error_case.reason}")
-        expect.parse_fail = True
-
-    stream, drop, punt, reason = int(stream), int(drop), int(punt), int(reason)
     if punt != expect.punt or (stream == STREAM_PUNT) != bool(expect.punt):
         failures.append(f"punt {punt} on stream {stream}, expected punt {expect.punt}")
     if drop != expect.drop and not expect.punt:
@@ -408,16 +571,46 @@ def check_record(fields, flows_by_program):
                                       ("session", int(session), expect.session)):
             if actual != wanted:
                 failures.append(f"egress {label} {actual}, expected {wanted}")
-    if bytes(expect.frame) != out:
-        for index in range(min(len(out), len(expect.frame))):
-            if out[index] != expect.frame[index]:
+    wanted = bytearray(expect.frame)
+    if expect.register and not expect.punt and len(out) >= 12 and len(wanted) >= 12:
+        # The low source MAC bytes carry the register value, which the model checks
+        wanted[10:12] = out[10:12]
+    if bytes(wanted) != out:
+        for index in range(min(len(out), len(wanted))):
+            if out[index] != wanted[index]:
                 failures.append(f"byte {index} is {out[index]:#04x}, expected "
-                                f"{expect.frame[index]:#04x} ({', '.join(expect.fields)})")
+                                f"{wanted[index]:#04x} ({', '.join(expect.fields)})")
                 break
-        if len(out) != len(expect.frame):
-            failures.append(f"length {len(out)}, expected {len(expect.frame)}")
+        if len(out) != len(wanted):
+            failures.append(f"length {len(out)}, expected {len(wanted)}")
     if not failed_parse and len(out) >= 14:
         check_checksums(Ether(out), failures)
+    return failures
+
+
+def check_record(fields, flows_by_program):
+    (_, test, program, stream, src, seq, port, queue, session, drop, punt, reason, error, name,
+     in_hex, out_hex) = fields
+    data, out = bytes.fromhex(in_hex), bytes.fromhex(out_hex)
+    flows = flows_by_program[program]
+    try:
+        if len(data) < 14:
+            raise Malformed(REASON_RUNT)
+        expect = EXPECTERS[program](data, flows, program)
+    except Malformed as error_case:
+        expect = Expectation(data)
+        expect.reason = error_case.reason
+        expect.punt = int(error_case.reason in PUNT_REASONS)
+        expect.drop = 1 - expect.punt
+        expect.fields.append(f"left unchanged, reason {error_case.reason}")
+        expect.parse_fail = True
+
+    stream, drop, punt, reason = int(stream), int(drop), int(punt), int(reason)
+    failures = []
+    for option in candidates(expect):
+        failures = compare(option, stream, port, queue, session, drop, punt, reason, out)
+        if not failures:
+            break
     return name, failures
 
 
@@ -431,7 +624,8 @@ def main():
 
     flows_by_program = {}
     for name in EXPECTERS:
-        with open(os.path.join(args.cases, f"{name}.flows.json"), encoding="ascii") as handle:
+        source = "dcfull" if name.startswith("dcfull") else name
+        with open(os.path.join(args.cases, f"{source}.flows.json"), encoding="ascii") as handle:
             flows_by_program[name] = json.load(handle)
 
     passed = failed = 0

@@ -8,7 +8,6 @@
     // Bring up the data-center program with LPM, ACL and stateful stages
     task bring_up_full(string shadow_name = "");
       scoreboard.stateful_order = 1'b1;
-      scoreboard.dump_enabled = 1'b0;
       control.reuse_staging = 1'b1;
       bring_up("dcfull", shadow_name);
     endtask
@@ -83,6 +82,7 @@
     task test_lpm_routes(string routes);
       bring_up_full();
       issue_tokens(routes);
+      scoreboard.program_name = routes;
       drivers[0].paced = 1'b1;
       drivers[1].paced = 1'b1;
       $display("[%0t] %0d frames at route edges", $time, 2 * queue_named(routes, "", 0));
@@ -181,6 +181,12 @@
       end
       drain();
 
+      // Every colour must have been seen
+      $display("[%0t] meter colours: %0d green, %0d yellow, %0d red", $time, model.tables.colors[0],
+               model.tables.colors[1], model.tables.colors[2]);
+      foreach (model.tables.colors[color])
+        if (model.tables.colors[color] == 0) dtx_report::error($sformatf("no packet of colour %0d", color));
+
       // Compare every meter with the model once the pipe is empty
       for (int index = 1; index <= 5; index++) read_entry(METER_STAGE, TOK_METER_READ, index);
       control.wait_responses();
@@ -231,6 +237,7 @@
       token_t forward;
       token_t back;
       bring_up_full();
+      scoreboard.dump_enabled = 1'b0;
       swap = program_of("dcfull_swap");
       foreach (swap.lines[i]) if (swap.lines[i].kind == LINE_TOKEN) writes.push_back(swap.lines[i].token);
 
@@ -289,7 +296,6 @@
     task test_hdr_256(bit crossing);
       dtx_packet packets[$];
       bring_up("edge");
-      scoreboard.dump_enabled = 1'b0;
       drivers[0].paced = 1'b1;
       void'(queue_named("edge", crossing ? "cross" : "end", 0, 4));
       void'(queue_named("edge", crossing ? "cross" : "end", 1, 4));
@@ -393,6 +399,7 @@
       int hops[$];
       int block;
 
+      scoreboard.dump_enabled = 1'b0;
       setup = new();
       if (!setup.randomize()) dtx_report::error("random configuration failed to solve");
       $display("[%0t] random ingress: %s", $time, setup.describe());
