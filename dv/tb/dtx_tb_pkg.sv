@@ -652,8 +652,11 @@ package dtx_tb_pkg;
         if (src >= int'(NUM_SOURCES)) continue;
         foreach (pending[src][i]) begin
           dtx_expect match;
+          dtx_expect fallback;
+          int fallback_choice;
           if (pending[src][i].seq != seq) continue;
           match = null;
+          fallback = null;
           pending[src][i].timed = stream < int'(NUM_CHANNELS);
           if (pending[src][i].timed)
             pending[src][i].timestamp = longint'(user[$bits(tm_user_t)-1-:32]);
@@ -666,12 +669,22 @@ package dtx_tb_pkg;
               string text;
               predicted = model.predict(pending[src][i], e[0], choice, sop_cycle);
               text = differences(predicted, stream, data, user, error);
-              if (text == "") begin
+
+              // Several table versions can give the same output, so take one that is not older
+              // than what the source has already seen
+              if (text == "" && versions_fit(pending[src][i].src)) begin
                 match = predicted;
                 match_choice = choice;
-              end else if (best == "")
+              end else if (text == "" && fallback == null) begin
+                fallback = predicted;
+                fallback_choice = choice;
+              end else if (text != "" && best == "")
                 best = $sformatf("%s: %s (%s)", predicted.describe(), text, pending[src][i].name);
               if (choice + 1 >= predicted.choices) break;
+            end
+            if (match == null && fallback != null) begin
+              match = fallback;
+              match_choice = fallback_choice;
             end
           end
           if (match == null && best == "" && stream < int'(NUM_CHANNELS) && !epochs[tm_epoch])
@@ -768,6 +781,16 @@ package dtx_tb_pkg;
       if (blocked_this != blocked_other) return blocked_other;
       return pending[src][position].index - last_index[src][stream] <
           other.index - last_index[other.src][stream];
+    endfunction
+
+    // Return whether the last prediction sees no older table version than its source has seen
+    local function bit versions_fit(int src);
+      foreach (model.lookup_keys[i]) begin
+        string name;
+        name = $sformatf("%0d_%s", src, model.lookup_keys[i]);
+        if (key_version.exists(name) && model.lookup_versions[i] < key_version[name]) return 1'b0;
+      end
+      return 1'b1;
     endfunction
 
     // A source never sees an older table version after a newer one
