@@ -90,7 +90,7 @@ package dtx_pipe_model_pkg;
     logic [POOL_ROW_BITS-1:0] pool[int];
     logic [RECORD_BITS-1:0] records[int];
     logic [TRIE_BITS-1:0] trie[int];
-    int folded;
+    int folded[MAX_STAGES];
 
     // Writes not yet seen by every packet
     dtx_table_write writes[$];
@@ -120,7 +120,7 @@ package dtx_pipe_model_pkg;
       meters.delete();
       history.delete();
       reads.delete();
-      folded = 0;
+      foreach (folded[i]) folded[i] = 0;
       foreach (colors[i]) colors[i] = 0;
     endfunction
 
@@ -168,20 +168,35 @@ package dtx_pipe_model_pkg;
       endcase
     endfunction
 
-    // A read token queued at issue_cycle has returned, so every earlier write is in place
-    function void fence(longint unsigned issue_cycle, longint unsigned done_cycle);
+    // A read token of a stage queued at issue_cycle has returned, so every earlier write to
+    // the stage is in place; tokens keep their order only within a stage
+    function void fence(int stage, longint unsigned issue_cycle, longint unsigned done_cycle);
       foreach (writes[i]) begin
-        if (writes[i].issue_cycle <= issue_cycle && writes[i].done_cycle == TABLE_NEVER)
+        if (int'(writes[i].token.stage) == stage && writes[i].issue_cycle <= issue_cycle &&
+            writes[i].done_cycle == TABLE_NEVER)
           writes[i].done_cycle = done_cycle;
+      end
+    endfunction
+
+    // Stages with writes that are not yet known to be in place
+    function void unfenced(ref int stages[$]);
+      stages.delete();
+      foreach (writes[i]) begin
+        if (writes[i].done_cycle == TABLE_NEVER && !(int'(writes[i].token.stage) inside {stages}))
+          stages.push_back(int'(writes[i].token.stage));
       end
     endfunction
 
     // Fold the writes that every packet still in flight has seen
     function void compact(longint unsigned oldest_in_cycle);
-      while (writes.size() > 0 && writes[0].done_cycle < oldest_in_cycle) begin
-        apply_write(writes[0].token);
-        void'(writes.pop_front());
-        folded++;
+      for (int i = 0; i < writes.size();) begin
+        if (writes[i].done_cycle < oldest_in_cycle) begin
+          apply_write(writes[i].token);
+          folded[writes[i].token.stage]++;
+          writes.delete(i);
+        end else begin
+          i++;
+        end
       end
     endfunction
 
@@ -206,19 +221,31 @@ package dtx_pipe_model_pkg;
         trie[(memory-MEM_TRIE0)*TRIE_LEVEL_SIZE+index] = token.data[TRIE_BITS-1:0];
     endfunction
 
-    // Writes of the pending list that a packet admitted at in_cycle surely sees
-    function int definite(longint unsigned in_cycle);
+    // Pending writes of a stage that a packet admitted at in_cycle surely sees
+    function int definite(int stage, longint unsigned in_cycle);
       int count;
+      int position;
       count = 0;
-      foreach (writes[i]) if (writes[i].done_cycle < in_cycle) count = i + 1;
+      position = 0;
+      foreach (writes[i]) begin
+        if (int'(writes[i].token.stage) != stage) continue;
+        position++;
+        if (writes[i].done_cycle < in_cycle) count = position;
+      end
       return count;
     endfunction
 
-    // Writes of the pending list that a packet leaving at out_cycle may have seen
-    function int possible(longint unsigned out_cycle);
+    // Pending writes of a stage that a packet leaving at out_cycle may have seen
+    function int possible(int stage, longint unsigned out_cycle);
       int count;
+      int position;
       count = 0;
-      foreach (writes[i]) if (writes[i].issue_cycle <= out_cycle) count = i + 1;
+      position = 0;
+      foreach (writes[i]) begin
+        if (int'(writes[i].token.stage) != stage) continue;
+        position++;
+        if (writes[i].issue_cycle <= out_cycle) count = position;
+      end
       return count;
     endfunction
 
@@ -227,13 +254,18 @@ package dtx_pipe_model_pkg;
     local function bit pending_entry(int seen, token_op_e op, int stage, int memory, int index,
                                      output logic [TOKEN_DATA_W-1:0] data);
       bit found;
+      int position;
       found = 1'b0;
       data  = '0;
-      for (int i = 0; i < seen && i < writes.size(); i++) begin
+      position = 0;
+      foreach (writes[i]) begin
         token_t token;
         int written;
         token = writes[i].token;
-        if (token.op != op || int'(token.stage) != stage) continue;
+        if (int'(token.stage) != stage) continue;
+        position++;
+        if (position > seen) break;
+        if (token.op != op) continue;
         if (op == TOK_TERNARY_WRITE) begin
           written = int'(token.addr[8:0]);
         end else begin
@@ -286,10 +318,12 @@ package dtx_pipe_model_pkg;
           break;
         end
       end
-      for (int i = 0; i < seen && i < writes.size(); i++) begin
+      for (int i = 0, position = 0; i < writes.size(); i++) begin
         int index;
-        if (writes[i].token.op != TOK_TERNARY_WRITE || int'(writes[i].token.stage) != stage)
-          continue;
+        if (int'(writes[i].token.stage) != stage) continue;
+        position++;
+        if (position > seen) break;
+        if (writes[i].token.op != TOK_TERNARY_WRITE) continue;
         index = int'(writes[i].token.addr[8:0]);
         if (index >= best) continue;
         entry = ternary_entry(stage, index, seen);
@@ -711,7 +745,7 @@ package dtx_pipe_model_pkg;
     local int choice_value;
     local int choice_count;
     local bit unmodeled;
-    local int table_seen;
+    local int table_seen[MAX_STAGES];
     local logic [63:0] stage_result;
 
     function new(bit egress = 1'b0);
@@ -1225,26 +1259,26 @@ package dtx_pipe_model_pkg;
 
     // Ingress tables: ternary, LPM and stateful memory
 
-    // Pick once per prediction how many pending table writes the packet has seen
-    local function int table_writes_seen(dtx_packet packet, longint unsigned out_cycle);
+    // Pick once per prediction and stage how many pending table writes the packet has seen
+    local function int table_writes_seen(int stage, dtx_packet packet, longint unsigned out_cycle);
       int definite;
       int possible;
-      if (table_seen >= 0) return table_seen;
-      definite = tables.definite(packet.in_cycle);
-      possible = tables.possible(out_cycle);
+      if (table_seen[stage] >= 0) return table_seen[stage];
+      definite = tables.definite(stage, packet.in_cycle);
+      possible = tables.possible(stage, out_cycle);
       if (possible < definite) possible = definite;
-      table_seen = definite;
+      table_seen[stage] = definite;
       if (possible > definite) begin
         int radix;
         radix = possible - definite + 1;
-        table_seen = definite + (choice_value % radix);
+        table_seen[stage] = definite + (choice_value % radix);
         choice_value = choice_value / radix;
         choice_count = choice_count * radix;
         choice_digits++;
       end
-      lookup_keys.push_back("tables");
-      lookup_versions.push_back(tables.folded + table_seen);
-      return table_seen;
+      lookup_keys.push_back($sformatf("tables_%0d", stage));
+      lookup_versions.push_back(tables.folded[stage] + table_seen[stage]);
+      return table_seen[stage];
     endfunction
 
     // Look up a ternary or LPM table; a miss returns 0
@@ -1256,7 +1290,7 @@ package dtx_pipe_model_pkg;
       logic [RECORD_BITS-1:0] record;
       action_id = '0;
       data = '0;
-      seen = table_writes_seen(packet, out_cycle);
+      seen = table_writes_seen(stage, packet, out_cycle);
       if (kind == int'(TABLE_TERNARY))
         return tables.ternary_lookup(stage, key[KEY_W-1-:TCAM_KEY_BITS], epoch, seen, action_id,
                                      data);
@@ -1362,7 +1396,7 @@ package dtx_pipe_model_pkg;
       choice_value = choice;
       choice_count = 1;
       unmodeled = 1'b0;
-      table_seen = -1;
+      foreach (table_seen[i]) table_seen[i] = -1;
       expect_out.sf_untimed = 1'b0;
       lookup_keys.delete();
       lookup_versions.delete();

@@ -13,6 +13,7 @@ package dtx_tb_pkg;
   localparam int unsigned GAP_BYTES = 20;
   localparam int unsigned LATENCY_TARGET = 160;
   localparam longint unsigned LATE_LIMIT_PS = 2 * CYCLE_PS;
+  localparam int unsigned COMMIT_PENDING = 4;
 
   typedef class dtx_scoreboard;
 
@@ -956,12 +957,30 @@ package dtx_tb_pkg;
       end
     endtask
 
-    // Commit and record the window in which the epoch flips
+    // Commit and record the window in which the epoch flips. A commit queued behind tokens
+    // reads pending until they are done, and the flip falls before the read that sees it clear.
     task commit(bit expect_okay = 1'b1);
       logic [1:0] response;
+      logic [31:0] status;
+      longint unsigned request;
+      longint unsigned flipped;
       axil.write(REG_COMMIT, 32'h1, response);
       check_response("commit", response, expect_okay);
-      if (response == RESP_OKAY) model.commit(axil.last_request, axil.last_response);
+      if (response != RESP_OKAY) return;
+      request = axil.last_request;
+      flipped = axil.last_response;
+      for (int i = 0;; i++) begin
+        read_reg(REG_COMMIT_STATUS, status);
+        if (!status[COMMIT_PENDING]) break;
+        flipped = NEVER;
+        poll();
+        if (i > 20000) begin
+          dtx_report::error("commit stays pending");
+          break;
+        end
+      end
+      if (flipped == NEVER) flipped = clock.cycle;
+      model.commit(request, flipped);
     endtask
 
     // Wait until no packet of an epoch is in flight
@@ -1136,7 +1155,7 @@ package dtx_tb_pkg;
                                     command_word.stage, status_e'(status[RESP_STATUS_LSB+:4])));
 
       // Every write queued before the read is now in place
-      model.tables.fence(read_issue[key], clock.cycle);
+      model.tables.fence(int'(command_word.stage), read_issue[key], clock.cycle);
       case (command_word.op)
         TOK_REG_READ, TOK_COUNTER_READ: model.tables.read_returned(command_word, data[127:0]);
         TOK_METER_READ: begin
@@ -1149,7 +1168,8 @@ package dtx_tb_pkg;
           else dtx_report::pass();
         end
         default: begin
-          expected = model.tables.table_read(command_word, model.tables.possible(read_issue[key]));
+          expected = model.tables.table_read(
+              command_word, model.tables.possible(int'(command_word.stage), read_issue[key]));
           if (!$isunknown(expected) && data !== expected)
             dtx_report::error($sformatf("%s of stage %0d address %h reads %h, expected %h",
                                         command_word.op.name(), command_word.stage,
@@ -1174,10 +1194,12 @@ package dtx_tb_pkg;
       return command_word;
     endfunction
 
-    // Queue a read behind every earlier write and wait for it, so that packets admitted from
-    // now on see those writes
+    // Queue a read behind the earlier writes of every stage that has any and wait for it, so
+    // that packets admitted from now on see those writes
     task fence();
-      token(table_token(0, TOK_REG_READ, '0));
+      int stages[$];
+      model.tables.unfenced(stages);
+      foreach (stages[i]) token(table_token(stages[i], TOK_REG_READ, '0));
       wait_responses();
       model.tables.compact(scoreboard.oldest_in_cycle());
     endtask
