@@ -8,7 +8,7 @@ module dtx_pipe_model_test;
   import dtx_pipe_model_pkg::*;
   import dtx_case_pkg::*;
 
-  string programs[$] = '{"datacenter", "provider", "enterprise", "tunnel", "deep16"};
+  string programs[$] = '{"datacenter", "provider", "enterprise", "tunnel", "deep16", "dcfull", "edge"};
   int passed;
   int failed;
 
@@ -46,6 +46,11 @@ module dtx_pipe_model_test;
       string expected;
       line = case_file.lines[i];
       if (line.kind != LINE_TOKEN) continue;
+      if (!token_is_command(line.token.op)) begin
+        model.tables.token_written(line.token, 0);
+        model.tables.fence(line.stage, 0, 0);
+        continue;
+      end
       command = model.exact_issue(
           line.stage,
           line.token.op,
@@ -60,6 +65,7 @@ module dtx_pipe_model_test;
         failed++;
       end
     end
+    model.tables.compact(1);
     return 1'b1;
   endfunction
 
@@ -93,8 +99,11 @@ module dtx_pipe_model_test;
         dtx_expect expect_out;
         packets[i].src = i % 2;
         packets[i].in_cycle = 1;
+        packets[i].timestamp = 100 * (i + 1);
+        packets[i].timed = 1'b1;
         model.admit(packets[i]);
         expect_out = model.predict(packets[i], model.active_epoch, 0, NEVER);
+        model.commit_stateful(expect_out);
         if (expect_out.unmodeled || expect_out.choices != 1) unmodeled++;
         $fdisplay(dump, "out model %s %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %s %s %s",
                   programs[p], expect_out.stream, expect_out.src, expect_out.seq,

@@ -955,6 +955,15 @@ package dtx_tb_pkg;
         if (line.kind == LINE_CFG) cfg_write(bank, line.target, line.stage, line.index, line.data);
         else if (line.kind == LINE_REG) write_reg(line.address, line.value);
       end
+
+      // A fast load can end while the hash constant engines still run, which refuses a commit
+      if (reuse_staging) begin
+        logic [31:0] status;
+        for (int i = 0; i < 4000; i++) begin
+          read_reg(REG_COMMIT_STATUS, status);
+          if (!status[COMMIT_ENGINE_BUSY_BIT]) break;
+        end
+      end
     endtask
 
     // Commit and record the window in which the epoch flips. A commit queued behind tokens

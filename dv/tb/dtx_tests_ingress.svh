@@ -309,8 +309,8 @@
       bring_up("datacenter");
       drivers[0].paced = 1'b1;
       drivers[1].paced = 1'b1;
-      void'(queue_named("edge", "ihl", 0, 2));
-      void'(queue_named("edge", "ihl", 1, 2));
+      void'(queue_named("ihl", "", 0, 2));
+      void'(queue_named("ihl", "", 1, 2));
       drain();
       control.check_counters();
     endtask

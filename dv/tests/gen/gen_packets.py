@@ -228,7 +228,7 @@ def route_addresses(routes, v6=False):
     return addresses
 
 
-def dcfull_routed(dst, size, index, src="10.9.9.9", ttl=64, kind="udp", sport=None):
+def dcfull_routed(dst, size, index, src="10.6.0.1", ttl=64, kind="udp", sport=None):
     frame = Ether(dst=ROUTER_MAC, src=HOST_MAC)
     if ":" in dst:
         frame = frame / IPv6(src="2001:db8:99::1", dst=dst, hlim=ttl)
@@ -292,7 +292,7 @@ def dcfull_routes(flows, key, v6_key=None):
 
 
 def edge_frames():
-    """Header ends at, before and past byte 256, and IPv4 with IHL 0 to 6."""
+    """Header ends at, before and past byte 256."""
     frames = []
     for name, length, size in (("end_256", 242, 300), ("end_at_packet_end", 242, 256),
                                ("end_255", 241, 300), ("cross_257", 243, 300),
@@ -302,6 +302,12 @@ def edge_frames():
         frame = bytes(Ether(dst="02:10:00:00:00:01", src=HOST_MAC, type=0x88B5)) + header
         frame = frame[:size] + bytes(max(0, size - len(frame)))
         frames.append((name, frame))
+    return frames
+
+
+def ihl_frames():
+    """IPv4 with IHL 0 to 6 towards the data-center router."""
+    frames = []
     for ihl in range(7):
         options = [b"\x01" * 4] if ihl == 6 else []
         frame = bytearray(bytes(padded(Ether(dst=ROUTER_MAC, src=HOST_MAC) /
@@ -396,7 +402,8 @@ def main():
             write(os.path.join(args.cases, "dcfull_short.pkts"),
                   dcfull_routes(flows, "short_routes4"), "frames at the edges of routes /0 to /7")
     write(os.path.join(args.cases, "edge.pkts"), edge_frames(),
-          "header ends around byte 256 and IPv4 header lengths")
+          "header ends around byte 256")
+    write(os.path.join(args.cases, "ihl.pkts"), ihl_frames(), "IPv4 header lengths 0 to 6")
     return 0
 
 
