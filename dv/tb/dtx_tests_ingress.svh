@@ -545,6 +545,21 @@
       control.check_counters();
     endtask
 
+    // Line rate at 65 bytes through the LPM, ACL and stateful stages
+    task test_full_rate_65();
+      int count;
+      if (!$value$plusargs("FRAMES=%d", count)) count = 1200;
+      bring_up_full();
+      scoreboard.latency_check = 1'b1;
+      drivers[0].paced = 1'b1;
+      drivers[1].paced = 1'b1;
+      queue_frames("dcfull_65", 2 * count);
+      drain();
+      report_rate("dcfull line rate 65 bytes");
+      check_port_counters();
+      control.check_counters();
+    endtask
+
     task run_ingress_test(string name, output bit found);
       found = 1'b1;
       case (name)
@@ -563,6 +578,7 @@
         "ipv4_ihl_low": test_ipv4_ihl_low();
         "mpls_five": test_mpls_five();
         "random_ingress": test_random_ingress();
+        "full_rate_65": test_full_rate_65();
         default: found = 1'b0;
       endcase
     endtask

@@ -399,6 +399,14 @@ def main():
             write(os.path.join(args.cases, "dcfull_routes.pkts"),
                   dcfull_routes(flows, "extra_routes4", "extra_routes6"),
                   "frames at the edges of the route-test routes")
+            frames = []
+            for index, dst in enumerate(["10.1.5.1", "10.1.130.7", "10.1.200.8", "10.2.3.4",
+                                         "172.16.9.9", "192.168.1.77", "10.3.7.200",
+                                         "10.3.0.9", "10.1.9.1", "10.1.9.2"]):
+                src = "10.7.0.1" if index == 3 else "10.6.0.1"
+                frames.append((f"size65_{index}", dcfull_routed(dst, 65, index, src=src)))
+            write(os.path.join(args.cases, "dcfull_65.pkts"), frames,
+                  "65-byte routed frames of the dcfull program")
             write(os.path.join(args.cases, "dcfull_short.pkts"),
                   dcfull_routes(flows, "short_routes4"), "frames at the edges of routes /0 to /7")
     write(os.path.join(args.cases, "edge.pkts"), edge_frames(),
