@@ -48,6 +48,11 @@ package dtx_pipe_model_pkg;
     longint unsigned last_cycle;
     int index;
 
+    // Traffic-manager sideband of an egress channel frame
+    logic [7:0] egress_port;
+    logic [7:0] egress_queue;
+    logic [7:0] mirror_session;
+
     function new(int source, byte_queue_t frame, bit error_flag = 1'b0, bit channel = 1'b0,
                  string label = "");
       src = source;
@@ -59,6 +64,9 @@ package dtx_pipe_model_pkg;
       this.in_cycle = 0;
       this.last_cycle = 0;
       this.index = 0;
+      this.egress_port = '0;
+      this.egress_queue = '0;
+      this.mirror_session = '0;
     endfunction
   endclass
 
@@ -751,6 +759,11 @@ package dtx_pipe_model_pkg;
       meta.pkt_len = 16'(length);
       meta.seq = seq_t'(packet.seq);
       meta.next_table = first_table[epoch];
+      if (egress_build && packet.src != int'(SRC_CPU)) begin
+        meta.egress_port = packet.egress_port;
+        meta.egress_queue = packet.egress_queue;
+        meta.mirror_session = packet.mirror_session;
+      end
       if (result.fail) begin
         meta.reason = result.reason;
         if (punt_mask[result.reason]) meta.flags.punt = 1'b1;

@@ -2,8 +2,9 @@
 # Build the top-level testbench
 #
 # Usage: tb_build.sh BUILD_DIR RTL_SOURCES...
-# RTL_SOURCES are the files or -f lists of dtx_ingress_top and its units, without the shared
-# packages and primitives of rtl/common.f, which this script adds ahead of the models.
+# RTL_SOURCES are the files or -f lists of one build and its units, without the shared packages
+# and primitives of rtl/common.f, which this script adds ahead of the models. Pass
+# +define+DTX_EGRESS among them to build the testbench around dtx_egress_top.
 set -euo pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
@@ -17,7 +18,7 @@ verilator --binary --timing --assert \
   --timescale 1ps/1ps \
   --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style \
-  -j "$(nproc)" \
+  -j "${BUILD_JOBS:-$(nproc)}" \
   --top-module tb_top \
   -f "$root/rtl/common.f" \
   -f "$root/dv/model/model.f" \

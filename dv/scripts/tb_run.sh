@@ -3,7 +3,8 @@
 #
 # Usage: tb_run.sh BINARY [TEST[:SEED]...]
 # With no test named, every test runs on its fixed seeds. Output dumps are written next to the
-# logs, and checked with Scapy when SCAPY_PYTHON names a Python that has Scapy.
+# logs, and checked with Scapy when SCAPY_PYTHON names a Python that has Scapy. Egress tests
+# are checked by their own script.
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
@@ -42,8 +43,12 @@ for entry in "${tests[@]}"; do
   else
     result=FAIL
   fi
+  checker=scapy_check.py
+  case "$test" in
+    egress_* | random_egress) checker=scapy_check_egress.py ;;
+  esac
   if [ "$result" = PASS ] && [ -n "${SCAPY_PYTHON:-}" ] && [ -s "$dump" ]; then
-    if ! "$SCAPY_PYTHON" "$root/dv/scripts/scapy_check.py" "$dump" > "$log.scapy" 2>&1; then
+    if ! "$SCAPY_PYTHON" "$root/dv/scripts/$checker" "$dump" > "$log.scapy" 2>&1; then
       result=FAIL
       tail -n 3 "$log.scapy"
     fi

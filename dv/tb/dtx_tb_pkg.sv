@@ -38,6 +38,7 @@ package dtx_tb_pkg;
     virtual dtx_axis_if port;
     dtx_scoreboard scoreboard;
     int src;
+    bit egress;
     dtx_packet backlog[$];
 
     // Pacing at 100 Gb/s, or a fixed idle gap between beats
@@ -143,6 +144,14 @@ package dtx_tb_pkg;
         end
         port.tlast = (beat == beats - 1);
         port.tuser = '0;
+        if (egress && src != int'(SRC_CPU) && beat == 0) begin
+          tm_user_t sideband;
+          sideband = '0;
+          sideband.egress_port = packet.egress_port;
+          sideband.egress_queue = packet.egress_queue;
+          sideband.mirror_session = packet.mirror_session;
+          port.tuser = 128'(sideband);
+        end
         if (src == int'(SRC_CPU)) port.tuser[1] = packet.out_channel;
         port.tuser[0] = port.tlast && packet.error;
         port.tvalid   = 1'b1;
@@ -408,6 +417,7 @@ package dtx_tb_pkg;
     string test_name;
     string program_name;
     bit counting;
+    bit egress;
 
     function new(dtx_pipe_model predictor, virtual dtx_clock_if clock_if);
       model = predictor;
@@ -542,6 +552,10 @@ package dtx_tb_pkg;
       bit tm_epoch;
 
       received++;
+      if (egress && stream < int'(NUM_CHANNELS)) begin
+        receive_mac(stream, data, error, sop_cycle);
+        return;
+      end
       if (stream < int'(NUM_CHANNELS)) begin
         tm_user_t tm;
         tm = user[$bits(tm_user_t)-1:0];
@@ -695,6 +709,10 @@ package dtx_tb_pkg;
       int drop;
       int reason;
       if (dump == 0 || !dump_enabled || dumped >= dump_limit || packet == null) return;
+      if (egress) begin
+        write_mac_dump(stream, packet, data, user, error);
+        return;
+      end
       dumped++;
       if (stream < int'(NUM_CHANNELS)) begin
         tm_user_t tm;
@@ -719,6 +737,163 @@ package dtx_tb_pkg;
       $fdisplay(dump, "out %s %s %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %s %s %s", test_name,
                 program_name, stream, src, seq, port, egress_queue, session, drop,
                 (stream == int'(STREAM_PUNT)) ? 1 : 0, reason, error,
+                (packet.name == "") ? "frame" : packet.name, to_hex(packet.data), to_hex(data));
+    endfunction
+    // Egress build
+
+    // Compare a prediction with a MAC frame, which carries only the error flag
+    local function string mac_differences(dtx_expect predicted, byte_queue_t data, bit error);
+      string text;
+      text = "";
+      if (data.size() != predicted.data.size())
+        text = {text, $sformatf(" length %0d, expected %0d;", data.size(), predicted.data.size())};
+      foreach (data[i]) begin
+        if (i < predicted.data.size() && data[i] != predicted.data[i]) begin
+          text = {
+            text, $sformatf(" byte %0d is %02x, expected %02x;", i, data[i], predicted.data[i])
+          };
+          break;
+        end
+      end
+      if (error != predicted.error)
+        text = {text, $sformatf(" error %0d, expected %0d;", error, predicted.error)};
+      return text;
+    endfunction
+
+    // Retire a packet that left as predicted, or was discarded as predicted
+    local function void retire(dtx_packet packet, int position, dtx_expect predicted);
+      pending[packet.src].delete(position);
+      if (counting) model.count(packet, predicted);
+    endfunction
+
+    // Match a MAC frame against the oldest packet of each source that is due on its stream.
+    // A MAC frame has no sequence number, so order alone tells which packet it is. Packets
+    // ahead of the match that the model discards have passed the deparser and are retired.
+    local function void receive_mac(int stream, byte_queue_t data, bit error,
+                                    longint unsigned sop_cycle);
+      int sources[2];
+      dtx_packet packet;
+      dtx_expect found;
+      int position;
+      string best;
+      sources = '{stream, int'(SRC_CPU)};
+      found = null;
+      best = "";
+      position = -1;
+      packet = null;
+      foreach (sources[c]) begin
+        int src;
+        src = sources[c];
+        foreach (pending[src][i]) begin
+          logic [1:0] epochs;
+          bit due;
+          due = 1'b0;
+          epochs = model.epoch_candidates(pending[src][i].in_cycle);
+          for (int e = 0; e < 2 && found == null; e++) begin
+            if (!epochs[e]) continue;
+            for (int choice = 0; choice < 64 && found == null; choice++) begin
+              dtx_expect predicted;
+              string text;
+              predicted = model.predict(pending[src][i], e[0], choice, sop_cycle);
+              if (predicted.stream == stream) begin
+                due  = 1'b1;
+                text = mac_differences(predicted, data, error);
+                if (text == "") found = predicted;
+                else if (best == "")
+                  best = $sformatf("%s: %s (%s)", predicted.describe(), text, pending[src][i].name);
+              end
+              if (choice + 1 >= predicted.choices) break;
+            end
+          end
+          if (found != null) begin
+            packet   = pending[src][i];
+            position = i;
+          end
+          if (found != null || due) break;
+        end
+        if (found != null) break;
+      end
+
+      if (found == null) begin
+        dtx_report::error($sformatf(
+                          "stream %0d frame of %0d bytes at cycle %0d: %s",
+                          stream,
+                          data.size(),
+                          sop_cycle,
+                          (best == "") ? "no packet in flight is due on this stream" : best
+                          ));
+        return;
+      end
+      matched++;
+      dtx_report::pass();
+
+      // Retire the discarded packets that were ahead of it
+      for (int i = position - 1; i >= 0; i--) begin
+        dtx_expect skipped;
+        logic [1:0] epochs;
+        epochs  = model.epoch_candidates(pending[packet.src][i].in_cycle);
+        skipped = model.predict(pending[packet.src][i], !epochs[0], 0, sop_cycle);
+        if (skipped.stream == int'(STREAM_NONE)) begin
+          retire(pending[packet.src][i], i, skipped);
+          position--;
+        end
+      end
+
+      // Check order, retire and measure latency
+      if (packet.index <= last_index[packet.src][stream])
+        dtx_report::error($sformatf(
+                          "stream %0d: seq %0d of source %0d left out of order",
+                          stream,
+                          packet.seq,
+                          packet.src
+                          ));
+      last_index[packet.src][stream] = packet.index;
+      retire(packet, position, found);
+      begin
+        longint unsigned latency;
+        latency = sop_cycle - ((packet.src == int'(SRC_CPU)) ? packet.last_cycle : packet.in_cycle);
+        if (latency > max_latency) max_latency = latency;
+        latency_sum += latency;
+        latency_count++;
+        if (latency_check && packet.src != int'(SRC_CPU) && latency > longint'(LATENCY_TARGET))
+          dtx_report::error($sformatf(
+                            "seq %0d of source %0d: latency %0d cycles over %0d",
+                            packet.seq,
+                            packet.src,
+                            latency,
+                            LATENCY_TARGET
+                            ));
+      end
+      write_mac_dump(stream, packet, data, '0, error);
+    endfunction
+
+    // Retire packets that the model discards once they have had time to pass the deparser
+    function void retire_discarded(longint unsigned age = 1000);
+      for (int src = 0; src < int'(NUM_SOURCES); src++) begin
+        for (int i = pending[src].size() - 1; i >= 0; i--) begin
+          dtx_expect predicted;
+          logic [1:0] epochs;
+          if (pending[src][i].last_cycle == 0 || pending[src][i].last_cycle + age > clock.cycle)
+            continue;
+          epochs = model.epoch_candidates(pending[src][i].in_cycle);
+          predicted = model.predict(pending[src][i], !epochs[0], 0, clock.cycle);
+          if (predicted.stream == int'(STREAM_NONE)) retire(pending[src][i], i, predicted);
+        end
+      end
+    endfunction
+
+    // Dump line of an egress output, with the input sideband in the port fields
+    local function void write_mac_dump(int stream, dtx_packet packet, byte_queue_t data,
+                                       logic [127:0] user, bit error);
+      punt_user_t punt;
+      if (dump == 0 || !dump_enabled || dumped >= dump_limit || packet == null) return;
+      dumped++;
+      punt = user[$bits(punt_user_t)-1:0];
+      $fdisplay(dump, "out %s %s %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %s %s %s", test_name,
+                program_name, stream, packet.src, packet.seq, packet.egress_port,
+                packet.egress_queue, packet.mirror_session, 0,
+                (stream == int'(STREAM_PUNT)) ? 1 : 0,
+                (stream == int'(STREAM_PUNT)) ? int'(punt.reason) : 0, error,
                 (packet.name == "") ? "frame" : packet.name, to_hex(packet.data), to_hex(data));
     endfunction
   endclass

@@ -28,10 +28,12 @@ package dtx_test_pkg;
 
     function new(virtual dtx_clock_if clock_if, virtual dtx_axis_if channel0,
                  virtual dtx_axis_if channel1, virtual dtx_axis_if cpu, virtual dtx_axis_if output0,
-                 virtual dtx_axis_if output1, virtual dtx_axis_if punt, virtual dtx_axil_if bus);
+                 virtual dtx_axis_if output1, virtual dtx_axis_if punt, virtual dtx_axil_if bus,
+                 bit egress = 1'b0);
       clock = clock_if;
-      model = new();
+      model = new(egress);
       scoreboard = new(model, clock);
+      scoreboard.egress = egress;
       axil = new(clock, bus);
       control = new(axil, model, scoreboard, clock);
       drivers[0] = new(clock, channel0, 0);
@@ -42,6 +44,7 @@ package dtx_test_pkg;
       sinks[2] = new(clock, punt, 2);
       for (int s = 0; s < int'(NUM_SOURCES); s++) begin
         drivers[s].scoreboard = scoreboard;
+        drivers[s].egress     = egress;
         sinks[s].scoreboard   = scoreboard;
       end
     endfunction
@@ -159,6 +162,7 @@ package dtx_test_pkg;
         idle = scoreboard.outstanding() == 0;
         foreach (drivers[s]) idle = idle && drivers[s].done();
         if (idle) break;
+        if (scoreboard.egress && clock.cycle % 128 == 0) scoreboard.retire_discarded();
         if (clock.cycle - begin_cycle > longint'(limit)) begin
           foreach (scoreboard.pending[s]) begin
             foreach (scoreboard.pending[s][i]) begin
@@ -603,7 +607,7 @@ package dtx_test_pkg;
 
       $display("[%0t] test %s, seed %0d", $time, test, seed);
       start();
-      if (test != "first_cycle") reset();
+      if (test != "first_cycle" && test != "egress_first_cycle") reset();
       case (test)
         "smoke": test_smoke();
         "programs": test_programs();

@@ -1,4 +1,4 @@
-// Ingress top-level testbench
+// Top-level testbench
 
 module tb_top;
 
@@ -18,7 +18,13 @@ module tb_top;
   dtx_axil_if bus ();
 
   logic [NUM_CHANNELS-1:0] s_axis_tready;
+`ifdef DTX_EGRESS
+  localparam bit EGRESS_BUILD = 1'b1;
+  logic [NUM_CHANNELS-1:0] m_axis_tuser;
+`else
+  localparam bit EGRESS_BUILD = 1'b0;
   tm_user_t [NUM_CHANNELS-1:0] m_axis_tuser;
+`endif
   logic [NUM_CHANNELS-1:0][AXIS_DATA_W-1:0] m_axis_tdata;
   logic [NUM_CHANNELS-1:0][BEAT_BYTES-1:0] m_axis_tkeep;
   logic [NUM_CHANNELS-1:0] m_axis_tlast;
@@ -40,6 +46,19 @@ module tb_top;
     end
   end
 
+  // Pick the build under test
+`ifdef DTX_EGRESS
+  dtx_egress_top dut (
+      .clk_i           (clock.clk),
+      .rst_ni          (clock.rst_n),
+      .s_axis_tdata_i  ({channel1.tdata, channel0.tdata}),
+      .s_axis_tkeep_i  ({channel1.tkeep, channel0.tkeep}),
+      .s_axis_tlast_i  ({channel1.tlast, channel0.tlast}),
+      .s_axis_tuser_i  ({
+                         tm_user_t'(channel1.tuser[$bits(tm_user_t)-1:0]),
+                         tm_user_t'(channel0.tuser[$bits(tm_user_t)-1:0])
+                       }),
+`else
   dtx_ingress_top dut (
       .clk_i           (clock.clk),
       .rst_ni          (clock.rst_n),
@@ -47,6 +66,7 @@ module tb_top;
       .s_axis_tkeep_i  ({channel1.tkeep, channel0.tkeep}),
       .s_axis_tlast_i  ({channel1.tlast, channel0.tlast}),
       .s_axis_tuser_i  ({channel1.tuser[0], channel0.tuser[0]}),
+`endif
       .s_axis_tvalid_i ({channel1.tvalid, channel0.tvalid}),
       .s_axis_tready_o (s_axis_tready),
       .s_cpu_tdata_i   (cpu.tdata),
@@ -128,7 +148,7 @@ module tb_top;
 
   initial begin
     if (!$value$plusargs("TIMEOUT=%d", timeout)) timeout = 4_000_000;
-    env = new(clock, channel0, channel1, cpu, output0, output1, punt, bus);
+    env = new(clock, channel0, channel1, cpu, output0, output1, punt, bus, EGRESS_BUILD);
     env.run();
   end
 

@@ -362,10 +362,13 @@ def directed():
 
     # Mirror copies cut by session, around each truncation length
     for session, length in TRUNCATE.items():
-        for offset, port in ((-1, 0), (0, 3), (1, 1), (60, 2), (200, 10)):
+        for offset, port in ((-1, 0), (0, 3), (1, 1), (60, 2)):
             size = max(64, length + offset)
             frames.append((label(port, f"mirror{session}_{size}", session),
                            padded(inner(session, "udp4"), size, session)))
+        size = length + 200
+        frames.append((label(10, f"punt_cut{session}_{size}", session),
+                       padded(inner(session, "udp4"), size, session)))
 
     # Rejected parses
     frames.append((label(0, "ihl6"), padded(Ether(dst="02:10:00:00:00:01") /
