@@ -96,10 +96,9 @@ module dtx_action_engine
   assign write_action = cfg_write_i.index[SLICE_SEL_W+:ACTION_ID_W];
   assign write_slice = cfg_write_i.index[SLICE_SEL_W-1:0];
 
-  // Read the metadata slice at position 6 and the ALU slices a cycle later. The stateful
-  // operation and its operand come from the metadata slice and must be registered before
-  // the stateful compute, while the ALUs need their slices only at position 9.
-  // A configuration write takes the RAM port over a packet read. Writes only reach the shadow
+  // Read the metadata slice at position 6 and the ALU slices at position 7, because only the
+  // stateful operation has to be registered ahead of the compute at position 8.
+  // Give a configuration write the RAM port over a packet read. Writes only reach the shadow
   // bank, which holds no packets, so the two never meet when the configuration unit works.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     assign ram_write[bank] = write_hit && (cfg_write_i.bank == 1'(bank));
