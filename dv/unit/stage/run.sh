@@ -37,7 +37,7 @@ verilator --binary --timing --assert -j "${JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O1" -
   -f "$DTX_ROOT/rtl/stage/lpm.f" \
   -f "$DTX_ROOT/rtl/stage/stateful.f" \
   -f "$DTX_ROOT/rtl/stage/stage.f" \
-  "$here/stage_tb_pkg.sv" "$here/tb_stage.sv" > "$build/build.log" 2>&1 || {
+  "$DTX_ROOT/dv/unit/stateful/stateful_model_pkg.sv" "$here/stage_tb_pkg.sv" "$here/tb_stage.sv" > "$build/build.log" 2>&1 || {
   tail -40 "$build/build.log"
   echo "0 passed, 1 failed"
   exit 1

@@ -120,39 +120,40 @@ package stage_tb_pkg;
   endfunction
 
   class stage_model;
-    stage_t          stage;
-    bit              kinds             [            4];
-    xbar_sel_t       xbar              [            2] [ 4] [ 64];
-    table_cfg_t      tcfg              [            2] [ 4];
-    alu_instr_t      alu               [            2] [32] [112];
-    meta_instr_t     meta_instr        [            2] [32];
-    hash_cfg_t       hcfg              [            2] [ 4];
-    exact_entry_t    entries           [            $];
-    ternary_entry_t  tcam              [TERNARY_DEPTH];
-    route_t          routes4           [            $];
-    route_t          routes6           [            $];
-    lpm_record_t     records[int];
-    longint unsigned regs              [   SF_ENTRIES];
-    longint unsigned packets           [   SF_ENTRIES];
-    longint unsigned bytes             [   SF_ENTRIES];
+    stage_t                            stage;
+    bit                                kinds             [            4];
+    xbar_sel_t                         xbar              [            2] [ 4] [ 64];
+    table_cfg_t                        tcfg              [            2] [ 4];
+    alu_instr_t                        alu               [            2] [32] [112];
+    meta_instr_t                       meta_instr        [            2] [32];
+    hash_cfg_t                         hcfg              [            2] [ 4];
+    exact_entry_t                      entries           [            $];
+    ternary_entry_t                    tcam              [TERNARY_DEPTH];
+    route_t                            routes4           [            $];
+    route_t                            routes6           [            $];
+    lpm_record_t                       records[int];
+    longint unsigned                   regs              [   SF_ENTRIES];
+    longint unsigned                   packets           [   SF_ENTRIES];
+    longint unsigned                   bytes             [   SF_ENTRIES];
+    stateful_model_pkg::stateful_model meters;
 
     // Coverage of what applied packets executed
-    int              cov_alu           [  NUM_CLASSES] [16] [  8];
-    int              cov_meta          [ NUM_META_OPS] [ 2];
-    int              cov_disp          [            4];
-    int              cov_pred          [            4] [ 2];
-    int              cov_cmp           [            8] [ 2];
-    int              cov_xbar          [            3];
-    int              hits;
-    int              misses;
-    int              applied;
-    int              ternary_hits[int];
-    int              lpm_hits          [            4];
-    int              lpm_misses        [            4];
-    int              sf_ops            [           16];
-    int              sf_nonzero;
-    int              sf_back_to_back;
-    int              sf_last_index;
+    int                                cov_alu           [  NUM_CLASSES] [16] [  8];
+    int                                cov_meta          [ NUM_META_OPS] [ 2];
+    int                                cov_disp          [            4];
+    int                                cov_pred          [            4] [ 2];
+    int                                cov_cmp           [            8] [ 2];
+    int                                cov_xbar          [            3];
+    int                                hits;
+    int                                misses;
+    int                                applied;
+    int                                ternary_hits[int];
+    int                                lpm_hits          [            4];
+    int                                lpm_misses        [            4];
+    int                                sf_ops            [           16];
+    int                                sf_nonzero;
+    int                                sf_back_to_back;
+    int                                sf_last_index;
 
     function new(stage_t s, bit lpm, bit ternary);
       stage = s;
@@ -167,6 +168,7 @@ package stage_tb_pkg;
         bytes[i] = 0;
       end
       sf_last_index = -1;
+      meters = new();
       for (int b = 0; b < 2; b++) begin
         for (int k = 0; k < 4; k++) begin
           tcfg[b][k] = '0;
@@ -294,14 +296,17 @@ package stage_tb_pkg;
 
     // Run one stateful operation serially and return its result, the value after the update
     function longint unsigned stateful_execute(sf_op_e op, int index, longint unsigned opd,
-                                               logic [15:0] length);
+                                               logic [15:0] length, logic [31:0] now);
       sf_ops[op]++;
       case (op)
+        SF_METER: return 64'(meters.meter(index % 1024, now, length, 1'b0, opd[1:0]));
+        SF_METER_AWARE: return 64'(meters.meter(index % 1024, now, length, 1'b1, opd[1:0]));
         SF_REG_READ: return regs[index];
         SF_REG_WRITE: regs[index] = opd;
         SF_REG_ADD: regs[index] = regs[index] + opd;
         SF_REG_MIN: if (opd < regs[index]) regs[index] = opd;
         SF_REG_MAX: if (opd > regs[index]) regs[index] = opd;
+        SF_REG_CWRITE: if (regs[index] == 0) regs[index] = opd;
         SF_COUNT: begin
           packets[index] = packets[index] + 1;
           bytes[index]   = bytes[index] + 64'(length);
@@ -337,6 +342,10 @@ package stage_tb_pkg;
           bytes[index]   = s.token.data[63:0];
         end
         TOK_COUNTER_READ: o.token.data = TOKEN_DATA_W'({packets[index], bytes[index]});
+        TOK_METER_WRITE:
+        meters.meters[index%1024] = stateful_model_pkg::meter_unpack(s.token.data[255:0]);
+        TOK_METER_READ:
+        o.token.data = TOKEN_DATA_W'(stateful_model_pkg::meter_pack(meters.meters[index%1024]));
         default: ;
       endcase
       return o;
@@ -442,7 +451,7 @@ package stage_tb_pkg;
           index = int'(h[tcfg[e][kind].sf_hash] & 32'hFFF);
         end
         opd = stateful_operand(mi.stateful, s, data, h);
-        sf_result = stateful_execute(mi.stateful.op, index, opd, s.meta.pkt_len);
+        sf_result = stateful_execute(mi.stateful.op, index, opd, s.meta.pkt_len, s.meta.timestamp);
         if (sf_result != 0) sf_nonzero++;
         if (index == sf_last_index && mi.stateful.op != SF_NOP) sf_back_to_back++;
         sf_last_index = (mi.stateful.op != SF_NOP) ? index : -1;

@@ -118,6 +118,7 @@ module tb_stage;
 
   // Driver and monitor state
   int cycle;
+  bit stamp_time;
   slot_t slot_queue[$];
   string category_queue[$];
   bit ignore_queue[$];
@@ -256,6 +257,8 @@ module tb_stage;
         category = "idle";
         ignore = 0;
       end
+      // Stamp the pipe-entry time, which meters on one index need to advance by one per slot
+      if (stamp_time) s.meta.timestamp = 32'(cycle);
       slot_in = s;
 
       e_main = new();
@@ -606,6 +609,25 @@ module tb_stage;
         5: mi.stateful = '{op: SF_REG_READ, src: OPD_IMM, select: 7'd0};
         default: mi.stateful = '{op: SF_REG_MIN, src: OPD_IMM, select: 7'h7F};
       endcase
+      write_action(bank, stage, a, ins, mi);
+    end
+  endtask
+
+  // Give every action a meter execution whose color feeds three ALUs
+  task automatic program_meter_actions(bit bank, stage_t stage);
+    for (int a = 0; a < NUM_ACTIONS; a++) begin
+      alu_instr_t  ins[112];
+      meta_instr_t mi;
+      foreach (ins[c]) ins[c] = '0;
+      ins[0] = '{op: ALU_SET, src: OPD_IMM, select: 7'd0, imm: 16'(a)};
+      ins[4] = '{op: ALU_XOR, src: OPD_STATEFUL, select: 7'd0, imm: 16'd0};
+      ins[C16_BASE+3] = '{op: ALU_ADD, src: OPD_STATEFUL, select: 7'd0, imm: 16'd0};
+      ins[C32_BASE+5] = '{op: ALU_SET, src: OPD_STATEFUL, select: 7'd0, imm: 16'd0};
+      mi = '0;
+      mi.next.kind = PRED_ALWAYS;
+      mi.next.next_true = TABLE_END;
+      if (a % 2 == 0) mi.stateful = '{op: SF_METER, src: OPD_IMM, select: 7'd0};
+      else mi.stateful = '{op: SF_METER_AWARE, src: OPD_CONTAINER, select: 7'd2};
       write_action(bank, stage, a, ins, mi);
     end
   endtask
@@ -1422,6 +1444,79 @@ module tb_stage;
       report("stateful_result_as_alu_operand", errors_in("stateful"
              ) == 0 && model_main.sf_nonzero > 100, $sformatf(
              "%0d non-zero results fed to the ALUs", model_main.sf_nonzero));
+    end
+
+    // Check meter colors used by the ALUs in the cycle after the meter compute
+    $display("TEST stateful meter color into the ALUs");
+    begin
+      logic [11:0] hot;
+      slot_t main_flows[$];
+      action_data_t hot_data;
+      logic [255:0] meter;
+      int seen_before[3];
+      int back_to_back_before;
+      int missing_color;
+      hot = 12'h9C6;
+      foreach (flows[i])
+      if (flows[i].meta.next_table[7:4] == STAGE_MAIN) main_flows.push_back(flows[i]);
+      for (int b = 0; b < 2; b++) begin
+        hot_data = {$urandom, $urandom};
+        hot_data[19:8] = hot;
+        program_table_full(1'(b), STAGE_MAIN, TABLE_EXACT, 5'(b * 1), hot_data, SF_INDEX_DATA, 2'd0,
+                           6'd8);
+        program_meter_actions(1'(b), STAGE_MAIN);
+      end
+      drain();
+      foreach (seen_before[c]) seen_before[c] = model_main.meters.colors_seen[c];
+      back_to_back_before = model_main.sf_back_to_back;
+      stamp_time = 1'b1;
+
+      // Committed 150 and peak 255 bytes per cycle against about 320 bytes of packets per cycle
+      meter = '0;
+      meter[23:0] = 24'(150 << 16);
+      meter[47:24] = 24'(255 << 16);
+      meter[71:48] = 24'd3000;
+      meter[95:72] = 24'd6000;
+      meter[135:96] = 40'(3000) << 16;
+      meter[175:136] = 40'(6000) << 16;
+      send(token_slot(STAGE_MAIN, TOK_METER_WRITE, 24'(hot), TOKEN_DATA_W'(meter), 8'h10), "meter");
+      for (int i = 0; i < 800; i++) begin
+        int pick;
+        slot_t p;
+        pick = $urandom_range(0, 99);
+        if (pick < 55) begin
+          p = packet_for(STAGE_MAIN, TABLE_EXACT, ($urandom_range(0, 3) == 0));
+          p.meta.pkt_len = 16'($urandom_range(64, 700));
+          send(p, "meter");
+        end else if (pick < 85) begin
+          p = main_flows[$urandom_range(0, main_flows.size()-1)];
+          p.token = random_slot().token;
+          p.meta.pkt_len = 16'($urandom_range(64, 700));
+          send(p, "meter");
+        end else if (pick < 90) begin
+          send(token_slot(STAGE_MAIN, TOK_METER_READ, 24'(hot), '0, 8'(i)), "meter");
+        end else begin
+          p = random_slot();
+          p.kind = SLOT_EMPTY;
+          send(p, "meter");
+        end
+      end
+      send(token_slot(STAGE_MAIN, TOK_METER_READ, 24'(hot), '0, 8'hF2), "meter");
+      drain();
+      stamp_time = 1'b0;
+      missing_color = 0;
+      foreach (seen_before[c]) begin
+        if (model_main.meters.colors_seen[c] == seen_before[c]) missing_color++;
+      end
+      report("stateful_meter_color_to_alu", errors_in("meter"
+             ) == 0 && missing_color == 0 && model_main.sf_back_to_back - back_to_back_before > 100,
+             $sformatf(
+             "%0d green, %0d yellow, %0d red, %0d on the index of the packet before",
+             model_main.meters.colors_seen[0] - seen_before[0],
+             model_main.meters.colors_seen[1] - seen_before[1],
+             model_main.meters.colors_seen[2] - seen_before[2],
+             model_main.sf_back_to_back - back_to_back_before
+             ));
     end
 
     // Results
