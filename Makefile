@@ -71,6 +71,7 @@ elab-egress:
 # SymbiYosys proofs and their simulations
 formal:
 	@BUILD_DIR=$(BUILD)/formal bash formal/run.sh
+	@BUILD_DIR=$(BUILD)/formal bash formal/stateful/run.sh
 
 # Synthesize and time each unit on ASAP7 at 320 MHz, one run at a time, outside CI
 synth:
