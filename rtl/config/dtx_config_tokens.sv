@@ -421,29 +421,12 @@ module dtx_config_tokens
                                       entry_seq_q[offer_entry_q], barrier_q))
 
   // Tokens of one stage leave in queue order
-  token_seq_t [NUM_STAGES-1:0] last_seq_q;
-  logic [NUM_STAGES-1:0] issued_once_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_seq_q <= '0;
-      issued_once_q <= '0;
-    end else if (token_pop_i) begin
-      for (int s = 0; s < NUM_STAGES; s++) begin
-        if (offer_token.stage == stage_t'(s)) begin
-          last_seq_q[s] <= entry_seq_q[offer_entry_q];
-          issued_once_q[s] <= 1'b1;
-        end
-      end
-    end
-  end
-
   for (genvar s = 0; s < NUM_STAGES; s++) begin : g_order_checks
     `DTX_ASSERT(stage_order_a,
                 (token_pop_i && (offer_token.stage == stage_t'(s)) &&
-                                issued_once_q[s]) |->
+                                stage_nonempty[s]) |->
                 seq_before(
-                    last_seq_q[s], entry_seq_q[offer_entry_q]
+                    entry_seq_q[offer_entry_q], stage_head_seq[s]
                 ))
   end
 
