@@ -56,6 +56,7 @@ module dtx_config_tokens
 
   // Token entries, linked into one list per stage
   token_t entry_token_q[TOKEN_QUEUE_DEPTH];
+  token_op_e [TOKEN_QUEUE_DEPTH-1:0] entry_op_q;
   token_seq_t [TOKEN_QUEUE_DEPTH-1:0] entry_seq_q;
   entry_t [TOKEN_QUEUE_DEPTH-1:0] entry_next_q;
   logic [TOKEN_QUEUE_DEPTH-1:0] entry_free_q;
@@ -144,7 +145,7 @@ module dtx_config_tokens
     for (int s = 0; s < NUM_STAGES; s++) begin
       token_op_e op;
       logic room;
-      op = entry_token_q[stage_head_q[s]].op;
+      op = entry_op_q[stage_head_q[s]];
       stage_head_seq[s] = entry_seq_q[stage_head_q[s]];
       stage_nonempty[s] = (stage_count_q[s] != '0);
       stage_head_command[s] = token_is_command(op);
@@ -307,6 +308,7 @@ module dtx_config_tokens
     if (!rst_ni) begin
       entry_free_q <= '1;
       entry_seq_q <= '0;
+      entry_op_q <= {TOKEN_QUEUE_DEPTH{TOK_NOP}};
       entry_next_q <= '0;
       token_count_q <= '0;
       next_seq_q <= '0;
@@ -320,6 +322,7 @@ module dtx_config_tokens
       if (push_i) begin
         entry_free_q[alloc_entry] <= 1'b0;
         entry_seq_q[alloc_entry] <= next_seq_q;
+        entry_op_q[alloc_entry] <= push_token_i.op;
         next_seq_q <= next_seq_q + 1'b1;
       end
       if (token_pop_i) begin
