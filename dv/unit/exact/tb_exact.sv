@@ -139,6 +139,7 @@ module tb_exact;
   // Entries per key, built from commands and statuses only
   exact_entry_t golden[logic [EXACT_KEY_W-1:0]][$];
   logic [EXACT_KEY_W-1:0] key_list[$];
+  logic [EXACT_KEY_W-1:0] live_keys[$];
   int pending_keys[logic [EXACT_KEY_W-1:0]];
   token_t pending_commands[$];
   int ways_used;
@@ -176,9 +177,13 @@ module tb_exact;
   int lookups_checked = 0;
   int lookups_uncertain = 0;
   int status_count[status_e];
+  status_e last_status;
   int first_stash_entries = -1;
   int first_full_entries = -1;
   int engine_writes = 0;
+  int delete_returns = 0;
+  int refill_returns = 0;
+  int abandons = 0;
 
   task automatic error(string message);
     errors++;
@@ -231,6 +236,9 @@ module tb_exact;
   logic    [ EXACT_KEY_W-1:0] hot_key;
   int                         ready_percent;
   logic                       forced_lookup;
+  // Rotate the reserved slot between tokens and maintenance when both wait
+  logic                       rotate_reserved;
+  logic                       maintenance_turn;
   logic    [ EXACT_KEY_W-1:0] forced_key;
   epoch_t                     forced_epoch;
   // Lookups recorded for one key, in slot order
@@ -266,7 +274,12 @@ module tb_exact;
       slot.epoch = forced_epoch;
       return slot;
     end
-    if (reserved) begin
+    if (reserved && rotate_reserved) begin
+      maintenance_turn = !maintenance_turn;
+      if (maint_req && (!token_ready || maintenance_turn)) return slot;
+      if (token_ready) slot.kind = KIND_TOKEN;
+      else slot.kind = KIND_LOOKUP;
+    end else if (reserved) begin
       if (maint_req) return slot;
       if (token_ready) slot.kind = KIND_TOKEN;
       else slot.kind = KIND_LOOKUP;
@@ -363,6 +376,7 @@ module tb_exact;
     command = pending_commands.pop_front();
     entry   = exact_entry_t'(command.data[$bits(exact_entry_t)-1:0]);
     status  = r.status;
+    last_status = status;
     status_count[status]++;
     if (r.tag != command.tag || r.stage != STAGE) begin
       error($sformatf("response tag %0d stage %0d, expected tag %0d", r.tag, r.stage, command.tag));
@@ -383,6 +397,7 @@ module tb_exact;
         end else if (status == STATUS_OK || status == STATUS_STASHED) begin
           golden[entry.key].push_back(entry);
           key_list.push_back(entry.key);
+          live_keys.push_back(entry.key);
           if (status == STATUS_OK) ways_used++;
           else stash_used++;
           if (status == STATUS_STASHED && first_stash_entries < 0) first_stash_entries = ways_used;
@@ -457,6 +472,11 @@ module tb_exact;
       end
       if (command_done) credits++;
       if (dut.engine_grant && dut.engine_write && (|dut.engine_request)) engine_writes++;
+      if (dut.u_insert.abandon) abandons++;
+      if (dut.u_insert.stash_return) begin
+        if (dut.u_insert.refill_q) refill_returns++;
+        else delete_returns++;
+      end
       if (response.valid && response_ready) take_response(response);
     end
   end
@@ -540,6 +560,7 @@ module tb_exact;
     cfg_write = '0;
     golden.delete();
     key_list.delete();
+    live_keys.delete();
     pending_keys.delete();
     pending_commands.delete();
     lookup_expect.delete();
@@ -942,15 +963,293 @@ module tb_exact;
                 ));
   endtask
 
+  // Churn above the first-failure occupancy with the stash full, under full-rate lookups. The
+  // reserved slot (one in 16) is the only spare slot. Tokens and maintenance take it in turn, and
+  // it stays empty when neither waits, as a spare slot at the top level does.
+  task automatic test_churn(int seed, int commands);
+    int  start_cycle;
+    int  cycles;
+    int  full_before;
+    int  churn_returns;
+    int  churn_refills;
+    int  copies[logic [EXACT_KEY_W-1:0]];
+    real per_second;
+    real per_spare;
+    void'($urandom(seed));
+    reset_dut();
+    program_hashes();
+
+    // Fill until the first FULL
+    set_traffic(0, 1'b0, 100);
+    $display("  churn: filling to the first FULL");
+    while (status_count[STATUS_FULL] == 0) begin
+      token_queue.push_back(make_command(TOK_EXACT_INSERT, random_key(), 2'b01));
+      while (token_queue.size() > 2) @(negedge clk);
+    end
+    wait_quiet();
+    $display("  churn: %0d entries (%0.2f%%) after the first FULL", live_entries(),
+             100.0 * live_entries() / TABLE_ENTRIES);
+
+    // Alternate inserts of new keys with deletes of present ones
+    delete_returns = 0;
+    refill_returns = 0;
+    full_before = status_count[STATUS_FULL];
+    rotate_reserved = 1'b1;
+    set_traffic(100, 1'b1, 100);
+    start_cycle = cycle;
+    for (int i = 0; i < commands; i++) begin
+      if (i % 2 == 0) begin
+        token_queue.push_back(make_command(TOK_EXACT_INSERT, random_key(), 2'b01));
+      end else begin
+        int                     pick;
+        logic [EXACT_KEY_W-1:0] key;
+        pick = $urandom_range(0, live_keys.size() - 1);
+        key  = live_keys[pick];
+        live_keys[pick] = live_keys[live_keys.size()-1];
+        live_keys.pop_back();
+        token_queue.push_back(make_command(TOK_EXACT_DELETE, key, 2'b01));
+      end
+      while (token_queue.size() > 2) @(negedge clk);
+      if (i % 4000 == 3999) begin
+        $display("  churn: %0d commands, %0d entries, %0d returns on delete, %0d by refill", i + 1,
+                 live_entries(), delete_returns, refill_returns);
+      end
+    end
+    while (token_queue.size() > 0 || pending_commands.size() > 0) @(negedge clk);
+    cycles = cycle - start_cycle;
+    churn_returns = delete_returns;
+    churn_refills = refill_returns;
+    rotate_reserved = 1'b0;
+    per_second = 320.0e6 * commands / cycles;
+    per_spare = 1.0 * commands * RESERVED_PERIOD / cycles;
+    if (churn_returns + churn_refills == 0) error("no stash entry returned to the ways");
+
+    // Read every row back: each reference entry once, nothing else. Let the last sweep of the
+    // stash end first, so that no refill moves an entry between two reads.
+    set_traffic(0, 1'b0, 100);
+    wait_quiet();
+    wait_sweep();
+    $display("  churn: reading back all %0d rows", TABLE_ENTRIES + EXACT_STASH);
+    touched.delete();
+    read_log_addr.delete();
+    read_log_data.delete();
+    for (int w = 0; w < EXACT_WAYS; w++) begin
+      for (int i = 0; i < EXACT_WAY_DEPTH; i++) begin
+        token_queue.push_back(make_read(w, i));
+        while (token_queue.size() > 32) @(negedge clk);
+      end
+    end
+    push_stash_reads();
+    wait_quiet();
+    check_read_log();
+    foreach (read_log_data[r]) begin
+      exact_entry_t entry;
+      entry = exact_entry_t'(read_log_data[r][$bits(exact_entry_t)-1:0]);
+      if (entry.epoch_mask != 2'b00) begin
+        if (copies.exists(entry.key)) copies[entry.key]++;
+        else copies[entry.key] = 1;
+      end
+    end
+    foreach (golden[key]) begin
+      int expected;
+      int found;
+      expected = golden[key].size();
+      found = copies.exists(key) ? copies[key] : 0;
+      if (found != expected) error($sformatf("key %h stored %0d times, expected %0d", key, found,
+                                             expected));
+    end
+    finish_test($sformatf("churn_seed_%0d", seed), $sformatf(
+                "(%0d commands in %0d cycles: %0.2f M commands/s at 320 MHz, %0.3f per spare slot; %0d entries, %0.2f%%; %0d returns on delete, %0d by refill, %0d by refill after the churn; FULL %0d)",
+                commands,
+                cycles,
+                per_second / 1.0e6,
+                per_spare,
+                live_entries(),
+                100.0 * live_entries() / TABLE_ENTRIES,
+                churn_returns,
+                churn_refills,
+                refill_returns - churn_refills,
+                status_count[STATUS_FULL] - full_before
+                ));
+  endtask
+
+  // Build a key from two chosen bytes (bytes 0 and 1) and random others
+  function automatic logic [EXACT_KEY_W-1:0] shaped_key(logic [7:0] first, logic [7:0] second);
+    logic [EXACT_KEY_W-1:0] key;
+    key = random_key();
+    key[EXACT_KEY_W-1-:16] = {first, second};
+    return key;
+  endfunction
+
+  task automatic expect_status(status_e status, string what);
+    wait_quiet();
+    if (last_status != status) begin
+      error($sformatf("%s gave %s, expected %s", what, last_status.name(), status.name()));
+    end
+  endtask
+
+  task automatic wait_sweep();
+    int cycles = 0;
+    while ((dut.u_insert.sweep_q || dut.u_insert.refill_q) && cycles < 200000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (cycles >= 200000) error("the stash sweep did not end");
+  endtask
+
+  task automatic wait_refill();
+    int cycles = 0;
+    while (!dut.u_insert.refill_q && cycles < 1000) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (cycles >= 1000) error("no refill started");
+  endtask
+
+  // Count the copies of a key at its bank 1 positions and in the stash
+  task automatic count_copies(logic [EXACT_KEY_W-1:0] key, output int in_ways,
+                              output int in_stash);
+    read_log_addr.delete();
+    read_log_data.delete();
+    for (int w = 0; w < EXACT_WAYS; w++) token_queue.push_back(make_read(w, position(key, 1, w)));
+    push_stash_reads();
+    wait_quiet();
+    check_read_log();
+    in_ways  = 0;
+    in_stash = 0;
+    foreach (read_log_data[r]) begin
+      exact_entry_t entry;
+      entry = exact_entry_t'(read_log_data[r][$bits(exact_entry_t)-1:0]);
+      if (entry.epoch_mask != 2'b00 && entry.key == key) begin
+        if (r < EXACT_WAYS) in_ways++;
+        else in_stash++;
+      end
+    end
+  endtask
+
+  // Stash return on a delete and by a refill. Bank 1 hashes byte 0 of the key for way 0 and
+  // byte 1 for way 1, and sends every key to row 0 of ways 2 and 3, so that the test can
+  // place keys. Keys c1, c2, c3, c4 and d fill the five rows of (a, c) and (a, d), which leaves
+  // the sixth key s with no path.
+  task automatic test_stash_return();
+    logic [7:0] a;
+    logic [7:0] c;
+    logic [7:0] d;
+    logic [EXACT_KEY_W-1:0] c1, d1, d2, c2, c3, c4, s1, s2;
+    int in_ways;
+    int in_stash;
+    reset_dut();
+    program_hashes();
+    write_hash(1, 0, standard[0], 64'h1);
+    write_hash(1, 1, standard[1], 64'h2);
+    write_hash(1, 2, standard[2], '0);
+    write_hash(1, 3, standard[3], '0);
+    do @(negedge clk); while (hash_busy);
+    repeat (2) @(negedge clk);
+    a = 8'h5A;
+    c = 8'h11;
+    d = 8'h22;
+    while (position(shaped_key(a, c), 1, 1) == position(shaped_key(a, d), 1, 1)) d++;
+    c1 = shaped_key(a, d);
+    d1 = shaped_key(a, d);
+    d2 = shaped_key(a, d);
+    c2 = shaped_key(a, c);
+    c3 = shaped_key(a, c);
+    c4 = shaped_key(a, c);
+    s1 = shaped_key(a, c);
+    s2 = shaped_key(a, c);
+    set_traffic(40, 1'b0, 100);
+    hot_key_percent = 30;
+
+    // Fill the five rows, then stash s1
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, c1, 2'b10));
+    expect_status(STATUS_OK, "insert c1");
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, d1, 2'b10));
+    expect_status(STATUS_OK, "insert d1");
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, c2, 2'b10));
+    expect_status(STATUS_OK, "insert c2");
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, c3, 2'b10));
+    expect_status(STATUS_OK, "insert c3");
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, c4, 2'b10));
+    expect_status(STATUS_OK, "insert c4");
+    hot_key = s1;
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, s1, 2'b10));
+    expect_status(STATUS_STASHED, "insert s1");
+
+    // Delete d1, whose row is no kept row of s1, and send a command as the refill starts. The
+    // command abandons the search, and the next sweep moves c1 into that row and s1 into way 0.
+    refill_returns = 0;
+    delete_returns = 0;
+    abandons = 0;
+    token_queue.push_back(make_command(TOK_EXACT_DELETE, d1, 2'b10));
+    expect_status(STATUS_OK, "delete d1");
+    wait_refill();
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, random_key(), 2'b01));
+    expect_status(STATUS_OK, "insert during a refill search");
+    repeat (400) @(negedge clk);
+    if (refill_returns != 1 || delete_returns != 0 || abandons == 0) begin
+      error($sformatf("%0d refills, %0d returns on delete, %0d abandons, expected 1, 0, 1 or more",
+                      refill_returns, delete_returns, abandons));
+    end
+    count_copies(s1, in_ways, in_stash);
+    if (in_ways != 1 || in_stash != 0) begin
+      error($sformatf("s1 in %0d ways and %0d stash places after its refill", in_ways, in_stash));
+    end
+    count_copies(c1, in_ways, in_stash);
+    if (in_ways != 1 || in_stash != 0) error("c1 lost or duplicated by its move");
+
+    // Stash d2 and delete c2. Send a command when the refill has its path, which must not
+    // abandon it: s1 moves to the row of c2 and d2 takes way 0.
+    hot_key = d2;
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, d2, 2'b10));
+    expect_status(STATUS_STASHED, "insert d2");
+    abandons = 0;
+    token_queue.push_back(make_command(TOK_EXACT_DELETE, c2, 2'b10));
+    expect_status(STATUS_OK, "delete c2");
+    while (!(dut.u_insert.refill_q && dut.u_insert.way_write_o)) @(negedge clk);
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, random_key(), 2'b01));
+    expect_status(STATUS_OK, "insert during refill writes");
+    repeat (400) @(negedge clk);
+    if (refill_returns != 2 || abandons != 0) begin
+      error($sformatf("%0d refills and %0d abandons, expected 2 and 0", refill_returns, abandons));
+    end
+    count_copies(d2, in_ways, in_stash);
+    if (in_ways != 1 || in_stash != 0) error("d2 not returned once by its refill");
+    count_copies(s1, in_ways, in_stash);
+    if (in_ways != 1 || in_stash != 0) error("s1 lost or duplicated by its move");
+
+    // Stash s2, then delete c3: s2 returns to row 0 of way 2 in the delete's own write
+    hot_key = s2;
+    token_queue.push_back(make_command(TOK_EXACT_INSERT, s2, 2'b10));
+    expect_status(STATUS_STASHED, "insert s2");
+    token_queue.push_back(make_command(TOK_EXACT_DELETE, c3, 2'b10));
+    expect_status(STATUS_OK, "delete c3");
+    if (delete_returns != 1) error($sformatf("%0d returns on delete, expected 1", delete_returns));
+    count_copies(s2, in_ways, in_stash);
+    if (in_ways != 1 || in_stash != 0) begin
+      error($sformatf("s2 in %0d ways and %0d stash places after its return", in_ways, in_stash));
+    end
+    count_copies(c3, in_ways, in_stash);
+    if (in_ways != 0 || in_stash != 0) error("c3 still stored after its delete");
+    foreach (golden[key]) expect_lookup(key);
+    finish_test("stash_return", $sformatf("(%0d returns on delete, %0d by refill)", delete_returns,
+                                          refill_returns));
+  endtask
+
   initial begin
     int seed;
     int fill_seeds;
+    int churn_commands;
+    string only;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("fill_seeds=%d", fill_seeds)) fill_seeds = 3;
+    if (!$value$plusargs("churn_commands=%d", churn_commands)) churn_commands = 20000;
     void'($urandom(seed));
     $display("tb_exact seed %0d", seed);
     standard = '{32'h04C11DB7, 32'h1EDC6F41, 32'h741B8CD7, 32'h814141AB};
     forced_lookup = 1'b0;
+    rotate_reserved = 1'b0;
+    maintenance_turn = 1'b0;
     watch_on = 1'b0;
     hot_key_percent = 0;
     pipe_valid = 1'b0;
@@ -959,17 +1258,25 @@ module tb_exact;
     response_ready = 1'b0;
     set_traffic(0, 1'b0, 100);
 
-    reset_dut();
-    program_hashes();
-    finish_test("init");
-    test_epochs();
-    test_token_read();
-    test_token_between_lookups();
-    test_stream("stream_idle_slots", 1500, 1'b0);
-    test_stream("stream_full_rate", 600, 1'b1);
-    test_stash();
-    test_slot_sharing(6900, 40);
-    for (int i = 0; i < fill_seeds; i++) test_fill(11 + i, (i == 0) ? 50 : 0);
+    // Run every test, or only the one named by +only=
+    if (!$value$plusargs("only=%s", only)) only = "";
+    if (only == "") begin
+      reset_dut();
+      program_hashes();
+      finish_test("init");
+      test_epochs();
+      test_token_read();
+      test_token_between_lookups();
+      test_stream("stream_idle_slots", 1500, 1'b0);
+      test_stream("stream_full_rate", 600, 1'b1);
+      test_stash();
+    end
+    if (only == "" || only == "stash_return") test_stash_return();
+    if (only == "" || only == "slot_sharing") test_slot_sharing(6900, 40);
+    if (only == "" || only == "fill") begin
+      for (int i = 0; i < fill_seeds; i++) test_fill(11 + i, (i == 0) ? 50 : 0);
+    end
+    if (only == "" || only == "churn") test_churn(21, churn_commands);
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "tb_exact failed");
