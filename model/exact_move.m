@@ -340,9 +340,13 @@ begin
     for e : Epoch do
       assert LookupAllowed(k, e)
         "lookup saw neither the contents before nor after the running command";
-      assert Copies(k, e) <= 2 "a key has more than two copies";
     end;
   end;
+end;
+
+-- Check the kept buckets of the stash against the programs
+procedure CheckHomes();
+begin
   for s : StashPlace do
     if table[s].used then
       for w : Way do
@@ -643,11 +647,18 @@ begin
   if IsStash(w.place) then
     if w.entry.used then
       home[w.place] := w.home;
+      CheckHomes();
     else
       undefine home[w.place];
     end;
   end;
   CheckLookups();
+  -- A way write can add a second copy, never a third
+  for k : Key do
+    for e : Epoch do
+      assert Copies(k, e) <= 2 "a key has more than two copies";
+    end;
+  end;
   engine.next_write := engine.next_write + 1;
   if engine.next_write = engine.write_count then
     if engine.command.op = Refill then
@@ -800,6 +811,7 @@ ruleset b : Epoch do
   begin
     program[b] := 1 - program[b];
     CheckLookups();
+    CheckHomes();
   end;
 end;
 
