@@ -960,9 +960,14 @@ Requests that meet
        that enters the pipe after the command's response has reached the
        response buffer sees the new contents. A packet in between sees
        either, never a mix. Other keys are found as before in every slot.
-   * - An exact read token and a running command.
+   * - An exact read token and a running command or stash refill.
      - The read returns each place as it is before or after any write of the
-       command. The order is free.
+       engine. The order is free. Between a return's way write and its stash
+       clear, the entry can be read both in its way and in the stash.
+   * - An exact read token of the stash after a STASHED response.
+     - The entry can have returned to a way, on a later delete or by a
+       refill while the engine had no command. Its kept row in each way is
+       the row given by the hash of the bank that its mask names.
    * - Two commands on one key of one stage.
      - Completed in arrival order. Each status reflects every earlier
        command.
@@ -985,7 +990,8 @@ Requests that meet
    * - A ``CFG_HASH`` write, or a ``CFG_XBAR`` write of index 0 or 1, while
        an exact entry of that stage is live in the written bank or the
        stage's insertion engine has work.
-     - SLVERR, and nothing is written.
+     - SLVERR, and nothing is written. Work means a command queued, running
+       or on its way. A stash refill is not work.
    * - An LPM segment row or trie entry write during an in-flight lookup.
      - The lookup gives the complete old or the complete new result for its
        address, never a mix. A route that spans several segment rows

@@ -50,18 +50,23 @@ that machine with two threads.
      - 51 to 63 s
      - no error, liveness proved
    * - ``exact_move``
-     - 5,199,572
-     - 10,399,488
-     - 138 s
+     - 4,129,225
+     - 8,258,674
+     - 167 s
      - no error
    * - ``exact_move CheckLiveness=true``
-     - 5,199,572
-     - 10,399,488
-     - 274 s
-     - no error, liveness proved
+     - 4,129,225
+     - not reported
+     - stopped at 450 s
+     - no error in the search, liveness not proved
 
-The liveness run of ``exact_move`` is close to the limit, so give it
-``MODEL_TIME_LIMIT=600`` when you run it.
+The ``exact_move`` runs were measured while other jobs kept the machine at
+a load of about 27 on 8 cores, which slows the verifier about twice. The
+liveness run of ``exact_move`` ended its search without error, but its
+liveness pass proved about 1,500 of 4 million constraints per second and was
+stopped, so liveness is not proved for the model with stash return. Progress
+of commands still rests on the rank check, which asserts that every free
+slot brings the running command closer to completion.
 
 Epoch model
 -----------
@@ -217,9 +222,9 @@ Exact-match move model
 ``model/exact_move.m`` models one exact-match stage at its table position,
 cycle by cycle. Every memory that a slot touches is read or written at that
 one position, so the model needs only that position. In each cycle the slot
-there carries a packet for this stage, a token, or nothing. A token or an
-empty slot is a free slot for the insertion engine. There are no stalls and
-no bypasses.
+there carries a packet for this stage, a command token, or nothing. Only an
+empty slot is free for the insertion engine's way reads and writes. Stash
+writes need no free slot. There are no stalls and no bypasses.
 
 .. list-table::
    :header-rows: 1
@@ -242,6 +247,8 @@ no bypasses.
      - 1 cycle from issue to the table position
    * - cuckoo path
      - at most one move
+   * - stash return
+     - on a delete and by refill
 
 The two hash programs place the keys as follows. Program 0 puts every key in
 bucket 0 of way 0, so inserts collide from the second key on.
@@ -272,7 +279,16 @@ a command from the queue and then uses free slots:
 - One slot per table write. A move writes the occupant to its new place
   before the new key overwrites the old place.
 - A key with no path goes to the stash (status STASHED), or fails with FULL
-  when the stash is full.
+  when the stash is full. The stash entry keeps its bucket in each way,
+  computed with the program of the lowest epoch in its mask.
+- A delete that frees a way place compares its bucket with the kept buckets.
+  A matching stash entry is written over the deleted entry, and the stash
+  copy is cleared in a later cycle.
+- While the queue is empty and the engine idle, it starts a refill of a
+  stash entry: a search rooted at the kept buckets, with one move at most,
+  then the moves, the copy write and the stash clear. A refill returns no
+  status. A token that reaches the queue while the refill searches abandons
+  it.
 
 A reference model of the commands runs beside the table and changes only
 when a command completes. The model checks these properties:
@@ -292,10 +308,20 @@ when a command completes. The model checks these properties:
   still needs, so the engine makes progress. With ``CheckLiveness=true`` Rumur
   also proves that from every state a state with no outstanding command is
   reachable.
+- Every stash entry's kept buckets equal the buckets that its bank gives for
+  its key, after every write and program change.
+- Nothing is lost or duplicated. Whenever the engine goes idle (a command
+  completes, a refill ends or is abandoned), every key live in an epoch has
+  exactly one entry for that epoch and no other key has one. No key ever has
+  more than two copies. Lookups between a copy write and its stash clear are
+  checked like all others.
 
 The model also reports cover points, all hit in the default run: a move under
-way, an entry in the stash, entries live in both epochs, and both epochs live
-while the banks hash differently.
+way, an entry in the stash, entries live in both epochs, both epochs live
+while the banks hash differently, a stash entry returning on a delete, a
+lookup between a copy write and its stash clear, a refill moving an
+occupant, a command abandoning a refill, and a shadow write allowed while a
+refill searches.
 
 Decisions
 ~~~~~~~~~
@@ -323,10 +349,26 @@ Decisions
 - An insert with mask 11 fails with HASH_MISMATCH while the two banks hash the
   table differently. A modify that widens a mask fails the same way (see the
   findings).
-- The stash is written only by inserts, deletes and modifies, never by a
-  move, so the position at which it is compared cannot split a move. If a
-  stash refill is ever added, the stash must be compared in the cycle the
-  ways are read.
+- A lookup compares the stash in the cycle that it reads the ways, so it
+  sees the stash and the ways as one snapshot. A return writes the way copy
+  first and clears the stash copy in a later cycle, and a lookup in between
+  finds the entry twice with one result.
+- A stash entry keeps its buckets from the insert that stashed it, and a
+  modify keeps them too. The model checks that they never go stale: a
+  modify moves an entry between position banks only between masks 11 and
+  10, which needs alike banks, and the shadow write rule protects every
+  bank in which a stash entry is live.
+- A return on a delete uses the delete's own write, so it costs no extra way
+  slot. When several stash entries keep the freed bucket, one returns.
+- Refills are not work for the shadow write rule. Every entry that a refill
+  reads or moves is live in the epoch of the bank that placed it, so the
+  rule already refuses a write that would move it. The model allows shadow
+  writes during refills and finds no error.
+- A refill is abandoned only while it searches. Once it has planned a write
+  it finishes, which takes at most the moves of one path and the copy write.
+- The engine owns a way slot only when the slot carries no packet and no
+  token of its stage. The model does not model read tokens, so the RAM port
+  conflict that this avoids is covered by the ``slot_sharing`` unit test.
 - A credit returns when the engine takes a command from the queue. The model
   returns it in the same cycle, which is earlier than the RTL and so the
   harder case for overflow.
@@ -343,7 +385,10 @@ The design passes. The counterexamples below come from turning one choice
 off. Keys and places refer to the tables above. Bank 0 is the shadow bank in
 the hash-write cases. In the RTL testbench, the reference model picks keys
 whose CRC places collide the same way, and the test sends lookups of the
-named keys in every packet slot while the commands run.
+named keys in every packet slot while the commands run. The two stash-return
+cases are the ``stash_return`` test of the exact-match unit testbench. Its
+bank 1 hashes one key byte per way, so that the test can give keys the same
+rows, and it checks every copy of the named keys with read tokens.
 
 .. list-table::
    :header-rows: 1
@@ -376,6 +421,20 @@ named keys in every packet slot while the commands run.
      - The write returns SLVERR while the insert runs. Without the refusal,
        the entry is placed by the old polynomial and lookups of key 0 in
        epoch 1 miss.
+   * - ``ClearAfterCopy=false``
+     - With program 0, insert key 2 (mask 10), key 1 (mask 01) and key 1
+       (mask 10), which is stashed. Delete key 1 in epoch 0. Its place (way 1
+       bucket 1) is a kept bucket of the stashed entry, which returns there.
+     - Lookups of key 1 in epoch 1 hit in every slot. Clearing the stash
+       copy before the way copy is written makes them miss for a cycle.
+   * - ``AbandonBeforeWrite=false``
+     - With program 0, insert key 0 (mask 01), key 0 (mask 10), key 1 (mask
+       01) and key 1 (mask 10), which is stashed. Delete key 0 in epoch 1.
+       The refill of key 1 moves key 0 (mask 01) from way 0 to way 1, and a
+       new insert arrives after that copy write.
+     - The refill completes before the insert starts, and key 0 has one
+       entry. Abandoning the refill after its first write leaves two
+       copies of key 0, so a later delete leaves a stale entry.
 
 Shadow key and hash writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -408,6 +467,10 @@ What the model leaves out
 - Four ways and paths of several moves. A table of two ways of two buckets
   has no path longer than one move. The copy-before-delete order of a longer
   path is the same step repeated from the free end.
+- More than one stash entry, the sweep order and the choice among several
+  stash entries that keep one bucket. With one stash entry the model tries a
+  refill whenever the engine is idle and the queue empty, instead of only
+  after a way write as the RTL does. This adds refills and removes none.
 - Action data, read tokens and their response entries, and other stages.
 - The key layout as separate from the hash. A key layout change moves a key's
   places as a polynomial change does, and can also map another flow onto a

@@ -647,15 +647,18 @@ A command takes effect when the engine completes it, not when its token
 passes, and it returns a response with the token's tag, its status and zero
 data.
 
-The engine works in slots that carry no packet for its stage, and it raises
-a maintenance request while it has work. An insert first finds a complete
-cuckoo path by a breadth-first search of at most four moves, reading all
-four ways at once in each free slot. It then carries out the moves from the
-free end back to the new key. Each move writes the entry to its new place
-before the next write overwrites the old place, so a key present before and
-after the insert is found in every slot. If no path exists, the entry goes
-to the stash. The first insert that goes to the stash counts as the first
-failure for the occupancy figure.
+The engine reads or writes its ways only in a slot that carries neither a
+packet that looks up this stage's exact table nor a token for it (a command
+or an ``EXACT_READ``). A way RAM therefore never gets two requests in one
+slot, and a read token always returns the row that it names. The engine
+raises a maintenance request while it has a command queued or running. An
+insert first finds a complete cuckoo path by a breadth-first search of at
+most four moves, reading all four ways at once in each free slot. It then
+carries out the moves from the free end back to the new key. Each move
+writes the entry to its new place before the next write overwrites the old
+place, so a key present before and after the insert is found in every slot.
+If no path exists, the entry goes to the stash. The first insert that goes
+to the stash counts as the first failure for the occupancy figure.
 
 .. list-table:: Command results
    :header-rows: 1
@@ -713,6 +716,88 @@ mask of the stage differs between bank 0 and bank 1.
      - BAD_COMMAND
      - Insert with mask 00. Nothing changed.
 
+Stash return
+~~~~~~~~~~~~
+
+Entries go back from the stash to the ways when room appears. Each stash
+entry keeps its four rows, one per way, computed with the hash of the bank
+that its mask names when it is stashed (bank 0 for mask 11). A modify of a
+stash entry keeps them. They stay correct because a mask can change banks
+only between 11 and 10, which needs both banks to hash alike, and because a
+bank whose epoch has a live entry cannot be rewritten.
+
+A delete frees a way place in the slot of its write. The engine compares
+the freed row with the kept row of that way of every stash entry in that
+cycle. The lowest-numbered matching stash entry is written into the freed
+place by the delete's own write, which replaces the deleted entry, and the
+stash copy is cleared in the next cycle. A lookup in between finds the
+entry in both places with one result. A return therefore costs no way slot
+beyond the delete's own read and write.
+
+A place can also open without matching a kept row, for example when a
+delete frees the other row of an occupant. Whenever the command queue is
+empty and a way has been written since the last sweep, the engine sweeps
+the stash in index order. For each stash entry it runs the search of an
+insert, rooted at the kept rows, and if a path exists it carries out the
+moves, writes the entry into its kept row and then clears the stash copy.
+A failed search leaves the entry where it is. Such a refill returns no
+response and counts as work neither for the commit barrier nor for the
+shadow-bank write check, because every entry that it moves is live in the
+epoch whose bank placed it. Like a command, it uses every slot in which the
+ways are free, but it raises no maintenance request of its own.
+
+A command that arrives while a refill is still searching abandons the
+search before any write. The engine first lets the search's hash requests
+in flight return (at most seven cycles), then starts the command. A refill
+that has found its path completes it first (at most four moves and the copy
+write). The sweep resumes at the same stash entry when the queue is empty
+again.
+
+Command rate
+~~~~~~~~~~~~
+
+When every packet looks up the table, the engine gets only the spare slots
+that the pipe entry arbiter gives to tokens and maintenance. The rate below was measured with
+one slot in 16 for tokens and maintenance together, taken in turn, and a
+lookup in every other slot (20 M spare slots per second at 320 MHz, against
+22.4 M left by 64-byte frames on both channels). The table was first filled
+to the first FULL status, so that it stays above the first-failure occupancy
+with the stash full, and then took inserts of new keys alternating with
+deletes of present keys.
+
+.. list-table:: Sustained command rate
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Occupancy during the run
+     - 7,925 entries (96.7%) at the start, 7,858 (95.9%) at the end
+   * - Commands completed
+     - 20,000 (10,000 inserts, 10,000 deletes) in 6,362,862 cycles
+   * - Commands per spare slot
+     - 0.050
+   * - Commands per second at 320 MHz
+     - 1.01 million
+   * - Stash entries returned during the churn
+     - 34, all on deletes
+   * - Stash entries returned by refill once the churn ended
+     - 8
+   * - Inserts that returned FULL
+     - 67
+   * - Test
+     - ``churn_seed_21`` of the exact-match unit testbench (``make unit``)
+
+A delete needs two way slots and its token one spare slot. Inserts take
+most of the rest, because at this occupancy a new key often needs a search
+of several levels, and an insert that ends FULL has searched every level.
+No refill ran during the churn, because a token was waiting for every spare
+slot that maintenance did not take. Once the commands ended, the next sweep
+moved all 8 stash entries into the ways. At 64-byte line rate the rate scales
+with the spare slots to about 1.1 million commands per second. The
+10,000 commands of a hitless update therefore take about 10 ms at this
+occupancy.
+
 Changing a key or hash
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -732,6 +817,15 @@ change the key layout or the hash of a populated table in these steps:
 #. Delete the old entries by their old epoch's mask.
 #. Copy the new key and hash configuration into the now idle bank, then
    widen the new entries to mask 11 with modify commands.
+
+From step 3 to step 5 every key has an old and a new entry, so the table
+must hold twice its keys. A key-layout or hash change of a populated exact
+table is therefore limited to tables at most about 45% full. At that limit,
+3,686 keys need 7,372 entries, 90% of the 8,192 way places, which is the
+occupancy that inserts reach before their first failure. The 8 stash places
+are not counted on. A table of 5,000 keys would need 10,000 entries against
+8,200 places, so at least 1,800 inserts of step 3 would return FULL and
+those keys would miss after the commit.
 
 A ternary key change follows the same steps with ternary writes, but the
 hardware does not check it. LPM records carry no epoch. An action id that
