@@ -811,7 +811,9 @@ of several levels, and an insert that ends FULL has searched every level.
 No refill ran during the churn, because a token was waiting for every spare
 slot that maintenance did not take. Once the commands ended, the next sweep
 moved all 8 stash entries into the ways. At 64-byte line rate the rate scales
-with the spare slots to about 1.1 million commands per second. The
+with the spare slots to about 1.1 million commands per second. While CPU
+packets also wait for the side slots, tokens and maintenance get one slot in
+48 each instead of one in 32, and the rate falls by a third. The
 10,000 commands of a hitless update therefore take about 10 ms at this
 occupancy.
 
