@@ -462,6 +462,13 @@ def expect_dcfull(data, flows, program):
     dmac = mac(data[0:6])
     if dmac != flows["router_mac"]:
         expect.port = flows["l2"].get(dmac, 0xFF)
+        if etype == 0x0800:
+            # Bridged IPv4 still passes the meters and registers
+            src = ".".join(str(b) for b in data[offset + 12:offset + 16])
+            dst = ".".join(str(b) for b in data[offset + 16:offset + 20])
+            expect.choices = [("permit", None)]
+            expect.metered = src in flows["metered"]
+            expect.register = dst in flows["registers"]
         return expect
     if etype not in (0x0800, 0x86DD):
         expect.punt, expect.reason = 1, REASON_NO_ROUTE
