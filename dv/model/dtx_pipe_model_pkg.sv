@@ -178,6 +178,16 @@ package dtx_pipe_model_pkg;
       end
     endfunction
 
+    // List the pending writes of a stage with their issue and fence cycles
+    function void show_writes(int stage);
+      foreach (writes[i]) begin
+        if (int'(writes[i].token.stage) != stage) continue;
+        $display("  pending %s to stage %0d address %h: issued %0d, in place by %0d",
+                 writes[i].token.op.name(), stage, writes[i].token.addr, writes[i].issue_cycle,
+                 writes[i].done_cycle);
+      end
+    endfunction
+
     // Stages with writes that are not yet known to be in place
     function void unfenced(ref int stages[$]);
       stages.delete();

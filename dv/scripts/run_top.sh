@@ -10,10 +10,13 @@ export DTX_ROOT="${DTX_ROOT:-$root}"
 
 # Regression list: name[:seed], each a separate run of the same binary
 tests=(smoke programs
-       line_rate_64 line_rate_1518 tunnel_rate_64 tunnel_rate_1518
+       line_rate_64 line_rate_65 line_rate_1518 tunnel_rate_64 tunnel_rate_65 tunnel_rate_1518
        backpressure input_errors reset_traffic first_cycle slverr
        commit_traffic commit_deep token_race insert_stream cpu_slow
-       random_traffic:1)
+       random_traffic:1
+       ingress_tables lpm_routes acl_epochs counters_traffic meter_colors register_program
+       register_same_index lpm_swap_inflight commit_stalled_deep hdr_end_256 hdr_cross_256
+       ipv4_ihl_low mpls_five full_rate_65 random_ingress:1 random_ingress:2)
 if [ -n "${TOP_TESTS:-}" ]; then
   read -r -a tests <<<"$TOP_TESTS"
 fi

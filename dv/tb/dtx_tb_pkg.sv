@@ -706,7 +706,15 @@ package dtx_tb_pkg;
         end
       end
       if (found != null) void'(model.predict(packet, found.epoch, found_choice, sop_cycle));
-      if (found != null) check_versions(packet.src);
+      if (found != null)
+        check_versions(packet.src, $sformatf(
+                       "seq %0d %s admitted %0d, out %0d, timestamp %0d",
+                       packet.seq,
+                       packet.name,
+                       packet.in_cycle,
+                       sop_cycle,
+                       packet.timestamp
+                       ));
 
       if (found == null) begin
         dtx_report::error($sformatf(
@@ -795,13 +803,22 @@ package dtx_tb_pkg;
     endfunction
 
     // A source never sees an older table version after a newer one
-    local function void check_versions(int src);
+    local function void check_versions(int src, string last_packet);
       foreach (model.lookup_keys[i]) begin
         string name;
         name = $sformatf("%0d_%s", src, model.lookup_keys[i]);
         if (key_version.exists(name) && model.lookup_versions[i] < key_version[name])
           dtx_report::error($sformatf(
-                            "source %0d saw an older entry of %s", src, model.lookup_keys[i]));
+                            "source %0d saw an older entry of %s: version %0d after %0d (%s)",
+                            src,
+                            model.lookup_keys[i],
+                            model.lookup_versions[i],
+                            key_version[name],
+                            last_packet
+                            ));
+        if (key_version.exists(name) && model.lookup_versions[i] < key_version[name] &&
+            dtx_report::errors <= 3)
+          model.tables.show_writes(1);
         if (!key_version.exists(name) || model.lookup_versions[i] > key_version[name])
           key_version[name] = model.lookup_versions[i];
       end
