@@ -395,7 +395,7 @@ package dtx_tb_pkg;
     dtx_packet pending[NUM_SOURCES][$];
     int admitted[NUM_SOURCES];
     int last_index[NUM_SOURCES][4];
-    int key_version[string];
+    int key_version[string][int];
     bit latency_check;
     longint unsigned max_latency;
     longint unsigned latency_sum;
@@ -673,7 +673,7 @@ package dtx_tb_pkg;
 
               // Several table versions can give the same output, so take one that is not older
               // than what the source has already seen
-              if (text == "" && versions_fit(pending[src][i].src)) begin
+              if (text == "" && versions_fit(pending[src][i].src, pending[src][i].index)) begin
                 match = predicted;
                 match_choice = choice;
               end else if (text == "" && fallback == null) begin
@@ -707,7 +707,7 @@ package dtx_tb_pkg;
       end
       if (found != null) void'(model.predict(packet, found.epoch, found_choice, sop_cycle));
       if (found != null)
-        check_versions(packet.src, $sformatf(
+        check_versions(packet.src, packet.index, $sformatf(
                        "seq %0d %s admitted %0d, out %0d, timestamp %0d",
                        packet.seq,
                        packet.name,
@@ -792,35 +792,38 @@ package dtx_tb_pkg;
           other.index - last_index[other.src][stream];
     endfunction
 
-    // Return whether the last prediction sees no older table version than its source has seen
-    local function bit versions_fit(int src);
+    // Return whether the table versions of the last prediction fit between those of the
+    // source's earlier and later packets; outputs of one source can be checked out of order
+    local function bit versions_fit(int src, int index);
       foreach (model.lookup_keys[i]) begin
         string name;
         name = $sformatf("%0d_%s", src, model.lookup_keys[i]);
-        if (key_version.exists(name) && model.lookup_versions[i] < key_version[name]) return 1'b0;
+        if (!key_version.exists(name)) continue;
+        foreach (key_version[name][other]) begin
+          if (other < index && key_version[name][other] > model.lookup_versions[i]) return 1'b0;
+          if (other > index && key_version[name][other] < model.lookup_versions[i]) return 1'b0;
+        end
       end
       return 1'b1;
     endfunction
 
     // A source never sees an older table version after a newer one
-    local function void check_versions(int src, string last_packet);
+    local function void check_versions(int src, int index, string description);
+      if (!versions_fit(src, index)) begin
+        dtx_report::error($sformatf("source %0d saw an older table version (%s)", src, description));
+        foreach (model.lookup_keys[i]) begin
+          $display("  %s: version %0d", model.lookup_keys[i], model.lookup_versions[i]);
+          if (model.lookup_keys[i].substr(0, 6) == "tables_")
+            model.tables.show_writes(model.lookup_keys[i].substr(7, model.lookup_keys[i].len() - 1).atoi());
+        end
+      end
       foreach (model.lookup_keys[i]) begin
         string name;
+        int oldest;
         name = $sformatf("%0d_%s", src, model.lookup_keys[i]);
-        if (key_version.exists(name) && model.lookup_versions[i] < key_version[name])
-          dtx_report::error($sformatf(
-                            "source %0d saw an older entry of %s: version %0d after %0d (%s)",
-                            src,
-                            model.lookup_keys[i],
-                            model.lookup_versions[i],
-                            key_version[name],
-                            last_packet
-                            ));
-        if (key_version.exists(name) && model.lookup_versions[i] < key_version[name] &&
-            dtx_report::errors <= 3)
-          model.tables.show_writes(1);
-        if (!key_version.exists(name) || model.lookup_versions[i] > key_version[name])
-          key_version[name] = model.lookup_versions[i];
+        key_version[name][index] = model.lookup_versions[i];
+        if (key_version[name].num() > 64 && key_version[name].first(oldest))
+          key_version[name].delete(oldest);
       end
     endfunction
 
