@@ -44,7 +44,11 @@ top-full:
 	@TOP_TESTS="smoke programs line_rate_64 line_rate_65 line_rate_128 line_rate_512 line_rate_1518 \
 	  tunnel_rate_64 tunnel_rate_65 tunnel_rate_128 tunnel_rate_512 tunnel_rate_1518 backpressure \
 	  input_errors reset_traffic first_cycle slverr commit_traffic commit_deep token_race \
-	  insert_stream cpu_slow random_traffic:1 random_traffic:2 random_traffic:3 random_traffic:4" \
+	  insert_stream cpu_slow random_traffic:1 random_traffic:2 random_traffic:3 random_traffic:4 \
+	  ingress_tables lpm_routes lpm_short_routes acl_epochs counters_traffic meter_colors \
+	  register_program register_same_index lpm_swap_inflight commit_stalled_deep hdr_end_256 \
+	  hdr_cross_256 ipv4_ihl_low mpls_five full_rate_65 random_ingress:1 random_ingress:2 \
+	  random_ingress:3 random_ingress:4 random_ingress:5" \
 	  bash dv/scripts/run_top.sh
 
 # One-line RTL faults from dv/mutants/mutants.tsv, each run against its unit testbench or proof
