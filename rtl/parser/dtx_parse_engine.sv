@@ -51,6 +51,7 @@ module dtx_parse_engine
   logic                              hit_r_q;
   logic                              match_used_r_q;
   logic           [MATCH_SPAN_W-1:0] match_last_r_q;
+  window_t                           window_next;
   logic                              match_used;
   logic           [MATCH_SPAN_W-1:0] match_last;
   parse_action_t                     action;
@@ -121,7 +122,10 @@ module dtx_parse_engine
       .grant_index_o(insert_index)
   );
 
-  // Search the ternary side with fields from the registered window
+  // Search the ternary side with fields from the registered window, the low bytes from a copy
+  // moved down one byte
+  assign window_next = {8'h00, slot_s_q.window[WINDOW_BYTES-1:1]};
+
   always_comb begin
     search_key_o.state = slot_s_q.resume.state;
     search_key_o.fields = '0;
@@ -129,10 +133,10 @@ module dtx_parse_engine
     match_last = '0;
     for (int f = 0; f < NUM_MATCH_FIELDS; f++) begin
       if (slot_s_q.resume.match[f].enable) begin
-        search_key_o.fields[f][15:8] = slot_s_q.window[slot_s_q.resume.match[f].offset];
-        if (slot_s_q.resume.match[f].offset != WINDOW_OFFSET_W'(WINDOW_BYTES - 1)) begin
-          search_key_o.fields[f][7:0] = slot_s_q.window[slot_s_q.resume.match[f].offset+1'b1];
-        end
+        search_key_o.fields[f] = {
+          slot_s_q.window[slot_s_q.resume.match[f].offset],
+          window_next[slot_s_q.resume.match[f].offset]
+        };
         match_used = 1'b1;
         if (MATCH_SPAN_W'(slot_s_q.resume.match[f].offset) + 1'b1 > match_last) begin
           match_last = MATCH_SPAN_W'(slot_s_q.resume.match[f].offset) + 1'b1;

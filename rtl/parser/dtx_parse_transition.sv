@@ -27,6 +27,7 @@ module dtx_parse_transition
   localparam int unsigned SCALED_W = FIELD_W + 7;
   localparam int unsigned SUM_W = SCALED_W + 1;
 
+  window_t                        window_next;
   logic        [     FIELD_W-1:0] field_value;
   logic        [     FIELD_W-1:0] field_shifted;
   logic        [    SCALED_W-1:0] field_scaled;
@@ -37,9 +38,17 @@ module dtx_parse_transition
   logic        [ABS_OFFSET_W-1:0] fixed_abs;
   logic                           fixed_beyond;
   logic                           fixed_missing;
+  logic        [    SCALED_W-1:0] scaled;
+  logic        [ABS_OFFSET_W-1:0] base_add;
+  hdr_offset_t                    end_abs;
+  logic                           length_zero;
+  logic                           length_used;
+  logic                           end_beyond;
+  logic                           end_missing;
+  logic                           end_last;
+  hdr_offset_t                    short_limit;
+  logic                           too_short;
   logic                           used;
-  logic        [REL_OFFSET_W-1:0] last_rel;
-  logic        [ABS_OFFSET_W-1:0] last_abs;
   logic                           beyond;
   logic                           missing;
   logic                           bad_length;
@@ -51,12 +60,19 @@ module dtx_parse_transition
   logic                           runt;
   logic                           size_wait;
 
-  // Read the length field, two window bytes with zero past the window
-  always_comb begin
-    field_value[15:8] = window_i[length_i.field_offset];
-    field_value[7:0]  = (length_i.field_offset == WINDOW_OFFSET_W'(WINDOW_BYTES - 1)) ?
-        8'h00 : window_i[length_i.field_offset+1'b1];
-  end
+  // Tell whether early + value reaches limit
+  function automatic logic reaches(logic [ABS_OFFSET_W-1:0] early, logic [SCALED_W-1:0] value,
+                                   logic [ABS_OFFSET_W-1:0] limit);
+    logic [ABS_OFFSET_W-1:0] gap;
+    gap = limit - early;
+    return (early >= limit) || (|value[SCALED_W-1:ABS_OFFSET_W]) ||
+        (value[ABS_OFFSET_W-1:0] >= gap);
+  endfunction
+
+  // Read the length field, two window bytes with zero past the window. The low byte comes from a
+  // copy of the window moved down one byte, so no adder sits behind the RAM output.
+  assign window_next   = {8'h00, window_i[WINDOW_BYTES-1:1]};
+  assign field_value   = {window_i[length_i.field_offset], window_next[length_i.field_offset]};
 
   // Scale the field and saturate at 511
   assign field_shifted = (field_value & length_i.field_mask) >> length_i.field_shift;
@@ -85,27 +101,35 @@ module dtx_parse_transition
     end
   end
 
-  assign fixed_abs     = ABS_OFFSET_W'(base_i) + ABS_OFFSET_W'(fixed_rel);
-  assign fixed_beyond  = fixed_used && (fixed_abs >= ABS_OFFSET_W'(HDR_REGION_BYTES));
+  assign fixed_abs = ABS_OFFSET_W'(base_i) + ABS_OFFSET_W'(fixed_rel);
+  assign fixed_beyond = fixed_used && (fixed_abs >= ABS_OFFSET_W'(HDR_REGION_BYTES));
   assign fixed_missing = fixed_used && (fixed_abs >= ABS_OFFSET_W'(received_i));
 
+  // The header end is base + add + scaled field, where a saturated length always fails as beyond
+  // byte 256. Every check on the end compares the scaled field with a limit formed from base and
+  // add while the field is still being selected, so no add follows the shifters here.
+  assign scaled = length_i.from_field ? field_scaled : '0;
+  assign base_add = ABS_OFFSET_W'(base_i) + ABS_OFFSET_W'(length_i.add);
+  assign end_abs = base_add[HDR_OFFSET_W-1:0] + scaled[HDR_OFFSET_W-1:0];
+  assign length_zero = (length_i.add == '0) && (scaled == '0);
+  assign length_used = hit_i && !length_zero;
+
+  assign end_beyond = reaches(base_add, scaled, ABS_OFFSET_W'(HDR_REGION_BYTES + 1));
+  assign end_missing = reaches(base_add, scaled, ABS_OFFSET_W'(received_i) + 1'b1);
+  assign end_last = reaches(base_add, scaled, fixed_abs + ABS_OFFSET_W'(2));
+
   // Add the header end; extract sources inside the header never lie past it
-  always_comb begin
-    used     = fixed_used;
-    last_rel = fixed_rel;
-    if (hit_i && (length != '0)) begin
-      used = 1'b1;
-      if (REL_OFFSET_W'(length) - 1'b1 > last_rel) begin
-        last_rel = REL_OFFSET_W'(length) - 1'b1;
-      end
-    end
-  end
+  assign used = fixed_used || length_used;
+  assign beyond  = (used && (fixed_abs >= ABS_OFFSET_W'(HDR_REGION_BYTES))) ||
+      (length_used && end_beyond);
+  assign missing = (used && (fixed_abs >= ABS_OFFSET_W'(received_i))) ||
+      (length_used && end_missing);
 
-  assign last_abs = ABS_OFFSET_W'(base_i) + ABS_OFFSET_W'(last_rel);
-  assign beyond = used && (last_abs >= ABS_OFFSET_W'(HDR_REGION_BYTES));
-  assign missing = used && (last_abs >= ABS_OFFSET_W'(received_i));
-
-  assign bad_length = (length < min_length_i) || ((length == '0) && (end_code_i == PARSE_CONTINUE));
+  // Compare the length with the minimum the same way, a saturated length is never too short
+  assign short_limit = min_length_i - length_i.add;
+  assign too_short   = (min_length_i > length_i.add) &&
+      (~|scaled[SCALED_W-1:HDR_OFFSET_W]) && (scaled[HDR_OFFSET_W-1:0] < short_limit);
+  assign bad_length = too_short || (length_zero && (end_code_i == PARSE_CONTINUE));
   assign last_transition = (count_i == count_t'(MAX_TRANSITIONS - 1));
   assign transitions = count_i + 1'b1;
 
@@ -137,7 +161,7 @@ module dtx_parse_transition
       outcome.fail = 1'b0;
     end else if (end_code_i == PARSE_ACCEPT) begin
       outcome.fail      = 1'b0;
-      outcome.parse_end = base_i + length;
+      outcome.parse_end = end_abs;
     end else begin
       outcome.reason = reject_reason_i;
     end
@@ -161,7 +185,8 @@ module dtx_parse_transition
   end
 
   assign length_o = length;
-  assign next_base_o = base_i + length;
+  // Give the next base from the unsaturated end, it is used only when the parse continues
+  assign next_base_o = end_abs;
   // Wait for the fields before the header end, because a length read from missing bytes is not
   // yet valid
   always_comb begin
@@ -169,8 +194,10 @@ module dtx_parse_transition
       need_o = hdr_offset_t'(RUNT_BYTES);
     end else if (fixed_missing) begin
       need_o = fixed_abs[HDR_OFFSET_W-1:0] + 1'b1;
+    end else if (length_used && end_last) begin
+      need_o = end_abs;
     end else begin
-      need_o = last_abs[HDR_OFFSET_W-1:0] + 1'b1;
+      need_o = fixed_abs[HDR_OFFSET_W-1:0] + 1'b1;
     end
   end
 
