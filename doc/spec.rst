@@ -411,6 +411,61 @@ packet is dropped. A failed packet still travels the whole pipe as a slot so
 that it is counted and its buffer rows are freed, but no stage looks up or
 updates state for it.
 
+Loop timing
+~~~~~~~~~~~
+
+Each half of the two-cycle transition loop must close on its own at 320 MHz.
+The first cycle starts at the loop slot register. It selects the match fields
+from the registered window, compares the key with every entry of both banks
+of the state table, takes the match vector of the packet's epoch and encodes
+the lowest matching index, which is registered as the address of the RAM
+side. The second cycle starts at the RAM output. It selects the length field,
+masks, shifts and scales it, checks the header end against byte 256 and the
+bytes received, adds the length to the base and forms the next window from
+the header region. The checks compare the scaled field with limits formed
+from the base and the constant part of the length, so only one add lies
+between the shifters and the window shifter.
+
+The slacks below are post-synthesis figures (Yosys with ABC's area script,
+OpenSTA without wires). "Buffered" is after OpenROAD's ``repair_design``,
+which buffers the high-fanout nets that Yosys leaves alone. The path groups
+end at the RAM-side address and enable pins (cycle one) and at the loop slot
+register (cycle two).
+
+.. list-table:: Post-synthesis setup slack of the loop at 320 MHz (ps)
+   :header-rows: 1
+
+   * - Block
+     - Half
+     - WC
+     - WC buffered
+     - BC
+     - BC buffered
+   * - ``parser_engine``
+     - Cycle one
+     - To be measured
+     - To be measured
+     - To be measured
+     - To be measured
+   * - ``parser_engine``
+     - Cycle two
+     - To be measured
+     - To be measured
+     - To be measured
+     - To be measured
+
+You synthesize one engine with its state table by
+``ABC_AREA=1 BUILD_DIR=$PWD/build/syn syn/run.sh parser_engine`` and then time the
+two halves with the following command, which writes ``loop_*.rpt`` next to
+the other reports::
+
+   make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk \
+     WORK_HOME=$PWD/build/syn/parser_engine DESIGN_NAME=dtx_parser \
+     DESIGN_NICKNAME=parser_engine run RUN_SCRIPT=$PWD/syn/parser_loop.tcl
+
+The area script of ABC is used because the speed script did not finish within
+an hour on the 425,000 gates of one engine with its state table.
+
 PHV and metadata
 ----------------
 
