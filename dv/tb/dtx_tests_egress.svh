@@ -8,7 +8,7 @@
     localparam int unsigned EGRESS_PORT_VXLAN6 = 2;
     localparam int EGRESS_DRAIN_LIMIT = 60000;
 
-    // Punted copies cut by a mirror session are sent only by egress_punt, because the output
+    // Punted frames of a mirror session are sent only by egress_punt_cut, because the output
     // does not cut them yet
     localparam string EGRESS_PUNT_CUT = "punt_cut";
 
@@ -180,7 +180,7 @@
       bring_up("egress");
       drivers[0].paced = 1'b1;
       drivers[1].paced = 1'b1;
-      egress_frames("egress", '{"punt", "mpls4", "mirror", "forward"}, 300, 2, 10, -1, "");
+      egress_frames("egress", '{"punt", "mpls4", "forward", "vxlan"}, 300, 2, 10);
       wait_cycles(600);
       $display("[%0t] holding the punt stream for 3000 cycles", $time);
       sinks[STREAM_PUNT].hold = 1'b1;
@@ -189,6 +189,17 @@
       drain(EGRESS_DRAIN_LIMIT);
       expect_counted("action punts", model.punt_count[EGRESS_REASON_TO_CPU]);
       expect_counted("MPLS depth punts", model.punt_count[EGRESS_REJECT_MPLS_DEPTH]);
+      control.check_counters();
+    endtask
+
+    // Punted frames of a mirror session carry the bytes of their MAC stream, so they are cut
+    task test_egress_punt_cut();
+      bring_up("egress");
+      drivers[0].paced = 1'b1;
+      drivers[1].paced = 1'b1;
+      egress_frames("egress", '{EGRESS_PUNT_CUT, "mirror"}, 60, 2, 0, -1, "");
+      drain(EGRESS_DRAIN_LIMIT);
+      expect_counted("action punts", model.punt_count[EGRESS_REASON_TO_CPU]);
       control.check_counters();
     endtask
 
@@ -347,6 +358,7 @@
         "egress_truncate": test_egress_truncate();
         "egress_drop": test_egress_drop();
         "egress_punt": test_egress_punt();
+        "egress_punt_cut": test_egress_punt_cut();
         "egress_input_errors": test_egress_input_errors();
         "egress_reset_traffic": test_egress_reset_traffic();
         "egress_first_cycle": test_egress_first_cycle();
