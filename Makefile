@@ -10,10 +10,13 @@ YOSYS ?= yosys
 
 TOPS := ingress egress
 LINT_FLAGS := --lint-only -Wall $(DTX_ROOT)/rtl/lint/verilator.vlt
-UNIT_TESTS := frontend parser reorder config hash exact ternary lpm stateful stage deparser output
+UNIT_TESTS := output stage deparser parser exact hash lpm stateful ternary config reorder frontend
+MUTANT_CI_UNITS := config deparser exact frontend output parser reorder stateful ternary
+JOBS ?= $(shell nproc)
+export JOBS
 
-.PHONY: all lint test unit top top-full elab elab-ingress elab-egress model formal mutants synth clean
-SYN_BLOCKS := stage deparser output parser
+.PHONY: all lint test unit top top-full elab elab-ingress elab-egress model formal mutants mutants-check mutants-ci synth clean
+SYN_BLOCKS := frontend entry config stage-exact stage-lpm stage-ternary deparser output parser
 
 all: lint test elab
 
@@ -44,9 +47,17 @@ top-full:
 	  insert_stream cpu_slow random_traffic:1 random_traffic:2 random_traffic:3 random_traffic:4" \
 	  bash dv/scripts/run_top.sh
 
-# One-line RTL faults from dv/mutants/mutants.tsv, each run against its unit testbench
+# One-line RTL faults from dv/mutants/mutants.tsv, each run against its unit testbench or proof
 mutants:
-	@python3 scripts/run_mutants.py --jobs $(shell nproc)
+	@python3 scripts/run_mutants.py --jobs $(JOBS)
+
+# Report the rows whose line has moved or is gone, without building
+mutants-check:
+	@python3 scripts/run_mutants.py --check-lines
+
+# The rows of the units whose faults are all resolved, which CI runs
+mutants-ci:
+	@python3 scripts/run_mutants.py --jobs $(JOBS) --units $(MUTANT_CI_UNITS)
 
 # Elaborate every build in Yosys and check the netlist
 elab: elab-ingress elab-egress
@@ -61,20 +72,14 @@ elab-egress:
 formal:
 	@BUILD_DIR=$(BUILD)/formal bash formal/run.sh
 
-# Synthesize and time each block on ASAP7 at 320 MHz, outside CI
-synth: $(addprefix synth-,$(SYN_BLOCKS))
+# Synthesize and time each unit on ASAP7 at 320 MHz, one run at a time, outside CI
+synth:
+	@for unit in $(SYN_BLOCKS); do $(MAKE) --no-print-directory synth-$$unit || exit 1; done
+	@python3 syn/summary.py --collect $(BUILD)/syn --units $(SYN_BLOCKS)
 
-synth-stage:
-	BUILD_DIR=$(BUILD)/syn bash syn/run.sh stage
-
-synth-deparser:
-	BUILD_DIR=$(BUILD)/syn bash syn/run.sh deparser
-
-synth-output:
-	BUILD_DIR=$(BUILD)/syn bash syn/run.sh output
-
-synth-parser:
-	BUILD_DIR=$(BUILD)/syn bash syn/run.sh parser
+.PHONY: $(addprefix synth-,$(SYN_BLOCKS))
+$(addprefix synth-,$(SYN_BLOCKS)): synth-%:
+	BUILD_DIR=$(BUILD)/syn bash syn/run.sh $*
 
 # Protocol models, outside CI
 model:
