@@ -17,7 +17,7 @@ ingress_tests=(smoke programs
 egress_tests=(egress_smoke egress_rate_64 egress_rate_65 egress_rate_1518
               egress_backpressure egress_truncate egress_drop egress_punt egress_punt_cut
               egress_input_errors egress_reset_traffic egress_first_cycle egress_overflow
-              random_egress:1 random_egress:2)
+              random_egress:1 random_egress:2 random_egress:3)
 if [ -n "${TOP_TESTS:-}" ]; then
   read -r -a ingress_tests <<<"$TOP_TESTS"
 fi

@@ -7,9 +7,6 @@
     localparam int unsigned EGRESS_REJECT_MPLS_DEPTH = 17;
     localparam int unsigned EGRESS_PORT_VXLAN6 = 2;
     localparam int EGRESS_DRAIN_LIMIT = 60000;
-
-    // Punted frames of a mirror session are sent only by egress_punt_cut, because the output
-    // does not cut them yet
     localparam string EGRESS_PUNT_CUT = "punt_cut";
 
     // Return whether a string contains another
@@ -37,7 +34,7 @@
     // Return the frames of a packet file whose names contain any of the tags and not the
     // excluded text
     function void egress_select(string name, string tags[$], ref dtx_packet selected[$],
-                                input string exclude = EGRESS_PUNT_CUT);
+                                input string exclude = "");
       dtx_packet packets[$];
       packets_of(name, packets);
       selected.delete();
@@ -75,8 +72,7 @@
 
     // Queue every frame of a file whose name contains a tag
     function void egress_frames(string name, string tags[$], int count, int sources = 2,
-                                int cpu_percent = 0, int port = -1,
-                                string exclude = EGRESS_PUNT_CUT);
+                                int cpu_percent = 0, int port = -1, string exclude = "");
       dtx_packet frames[$];
       egress_select(name, tags, frames, exclude);
       egress_queue(frames, count, sources, cpu_percent, port);
@@ -180,7 +176,8 @@
       bring_up("egress");
       drivers[0].paced = 1'b1;
       drivers[1].paced = 1'b1;
-      egress_frames("egress", '{"punt", "mpls4", "forward", "vxlan"}, 300, 2, 10);
+      egress_frames("egress", '{"punt", "mpls4", "forward", "vxlan"}, 300, 2, 10, -1,
+                    EGRESS_PUNT_CUT);
       wait_cycles(600);
       $display("[%0t] holding the punt stream for 3000 cycles", $time);
       sinks[STREAM_PUNT].hold = 1'b1;
@@ -197,7 +194,7 @@
       bring_up("egress");
       drivers[0].paced = 1'b1;
       drivers[1].paced = 1'b1;
-      egress_frames("egress", '{EGRESS_PUNT_CUT, "mirror"}, 60, 2, 0, -1, "");
+      egress_frames("egress", '{EGRESS_PUNT_CUT, "mirror"}, 60);
       drain(EGRESS_DRAIN_LIMIT);
       expect_counted("action punts", model.punt_count[EGRESS_REASON_TO_CPU]);
       control.check_counters();
@@ -333,7 +330,11 @@
       drivers[1].paced = 1'($urandom_range(1));
       egress_frames(name, '{""}, (name == "egress_1518") ? 160 : 800, 2, 8);
       for (int s = 0; s < int'(NUM_SOURCES); s++) begin
-        foreach (drivers[s].backlog[i]) drivers[s].backlog[i].error = ($urandom_range(99) < 3);
+        foreach (drivers[s].backlog[i]) begin
+          drivers[s].backlog[i].error = ($urandom_range(99) < 3);
+          if (s != int'(SRC_CPU) && $urandom_range(99) < 20)
+            drivers[s].backlog[i].mirror_session = 8'($urandom_range(1, 3));
+        end
       end
       set_backpressure(60 + $urandom_range(40));
       wait_cycles(2000);
