@@ -18,9 +18,9 @@ ingress_tests=(smoke programs
                register_same_index lpm_swap_inflight commit_stalled_deep hdr_end_256 hdr_cross_256
                ipv4_ihl_low mpls_five full_rate_65 random_ingress:1 random_ingress:2)
 egress_tests=(egress_smoke egress_rate_64 egress_rate_65 egress_rate_1518
-              egress_backpressure egress_truncate egress_drop egress_punt
+              egress_backpressure egress_truncate egress_drop egress_punt egress_punt_cut
               egress_input_errors egress_reset_traffic egress_first_cycle egress_overflow
-              random_egress:1 random_egress:2)
+              random_egress:1 random_egress:2 random_egress:3)
 if [ -n "${TOP_TESTS:-}" ]; then
   read -r -a ingress_tests <<<"$TOP_TESTS"
 fi
