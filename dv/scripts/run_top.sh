@@ -4,8 +4,6 @@ set -uo pipefail
 
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 top="${BUILD:-$root/build}/top"
-jobs="${TOP_JOBS:-$(nproc)}"
-[ "$jobs" -gt 4 ] && jobs=4
 export DTX_ROOT="${DTX_ROOT:-$root}"
 
 # Regression lists: name[:seed], each a separate run of its build's binary
@@ -39,68 +37,100 @@ if [ -z "${SCAPY_PYTHON:-}" ]; then
   fi
 fi
 
+cores="$(nproc)"
+jobs="${TOP_JOBS:-$cores}"
+if [ -z "${BUILD_JOBS:-}" ]; then
+  BUILD_JOBS=$((cores / ${#builds[@]}))
+  [ "$BUILD_JOBS" -lt 1 ] && BUILD_JOBS=1
+fi
+export BUILD_JOBS
+
+# Share object files between builds through ccache when it is installed
+if command -v ccache >/dev/null 2>&1; then
+  export CCACHE_DIR="${CCACHE_DIR:-${BUILD:-$root/build}/ccache}"
+  export CCACHE_NOHASHDIR=1
+  export TB_OBJCACHE=ccache
+fi
+
 passed=0
 failed=0
 mkdir -p "$top"
+
+# Build the binaries side by side
+declare -A build_pid
 for name in "${builds[@]}"; do
   build="$top/$name"
   case "$name" in
-    ingress)
-      sources=(-f "$root/rtl/ingress.f")
-      tests=("${ingress_tests[@]}")
-      ;;
-    egress)
-      sources=(+define+DTX_EGRESS -f "$root/rtl/egress.f")
-      tests=("${egress_tests[@]}")
-      ;;
+    ingress) sources=(-f "$root/rtl/ingress.f") ;;
+    egress) sources=(+define+DTX_EGRESS -f "$root/rtl/egress.f") ;;
     *)
       echo "top: unknown build $name"
       failed=$((failed + 1))
       continue
       ;;
   esac
-
-  # Build one binary per build
-  echo "top: building the $name testbench in $build"
+  echo "top: building the $name testbench in $build with $BUILD_JOBS jobs"
   mkdir -p "$build"
-  if ! bash "$root/dv/scripts/tb_build.sh" "$build" "$root/rtl/lint/sim.vlt" "${sources[@]}" \
-      > "$build.build.log" 2>&1; then
+  (
+    start=$SECONDS
+    bash "$root/dv/scripts/tb_build.sh" "$build" "$root/rtl/lint/sim.vlt" "${sources[@]}" \
+      > "$build.build.log" 2>&1
+    status=$?
+    echo "top: $name build took $((SECONDS - start)) s" >> "$build.build.log"
+    exit $status
+  ) &
+  build_pid[$name]=$!
+done
+
+# List every test of every build that built
+queue="$top/queue"
+: > "$queue"
+for name in "${!build_pid[@]}"; do
+  build="$top/$name"
+  if ! wait "${build_pid[$name]}"; then
     tail -n 30 "$build.build.log"
+    echo "top: the $name build failed"
     failed=$((failed + 1))
     continue
   fi
-
-  # Deal the tests round-robin to the jobs
-  echo "top: running ${#tests[@]} $name tests in $jobs jobs"
-  rm -f "$build"/job*.log
-  pids=()
-  for ((j = 0; j < jobs; j++)); do
-    share=()
-    for ((i = j; i < ${#tests[@]}; i += jobs)); do
-      share+=("${tests[$i]}")
-    done
-    [ ${#share[@]} -eq 0 ] && continue
-    LOG_DIR="$build/logs" bash "$root/dv/scripts/tb_run.sh" "$build/Vtb_top" "${share[@]}" \
-      > "$build/job$j.log" 2>&1 &
-    pids+=($!)
-  done
-  for pid in "${pids[@]}"; do
-    wait "$pid"
-  done
-
-  for ((j = 0; j < jobs; j++)); do
-    [ -f "$build/job$j.log" ] || continue
-    cat "$build/job$j.log"
-    line=$(grep -E "^[0-9]+ passed, [0-9]+ failed" "$build/job$j.log" | tail -n 1)
-    if [ -z "$line" ]; then
-      echo "top: $name job $j ended without a result line"
-      failed=$((failed + 1))
-      continue
-    fi
-    passed=$((passed + $(echo "$line" | awk '{print $1}')))
-    failed=$((failed + $(echo "$line" | awk '{print $3}')))
+  tail -n 1 "$build.build.log"
+  if [ "$name" = ingress ]; then
+    tests=("${ingress_tests[@]}")
+  else
+    tests=("${egress_tests[@]}")
+  fi
+  rm -rf "$build/results"
+  mkdir -p "$build/results"
+  for entry in "${tests[@]}"; do
+    echo "$name $entry" >> "$queue"
   done
 done
+
+# Run one test per job slot, each from its own build's binary
+run_one() {
+  local name="$1" entry="$2" build="$top/$1" start=$SECONDS
+  LOG_DIR="$build/logs" bash "$root/dv/scripts/tb_run.sh" "$build/Vtb_top" "$entry" \
+    > "$build/results/${entry/:/_}.log" 2>&1
+  echo "top: $name $entry finished in $((SECONDS - start)) s"
+}
+export -f run_one
+export top root
+echo "top: running $(wc -l < "$queue") tests in $jobs jobs"
+xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"' < "$queue"
+
+# Total the results
+while read -r name entry; do
+  log="$top/$name/results/${entry/:/_}.log"
+  cat "$log" 2>/dev/null
+  line=$(grep -E "^[0-9]+ passed, [0-9]+ failed" "$log" 2>/dev/null | tail -n 1)
+  if [ -z "$line" ]; then
+    echo "top: $name $entry ended without a result line"
+    failed=$((failed + 1))
+    continue
+  fi
+  passed=$((passed + $(echo "$line" | awk '{print $1}')))
+  failed=$((failed + $(echo "$line" | awk '{print $3}')))
+done < "$queue"
 echo "top: ${passed} passed, ${failed} failed"
 echo "${passed} ${failed}" > "${top}/summary"
 [ "$failed" -eq 0 ]

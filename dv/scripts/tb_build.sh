@@ -25,5 +25,5 @@ verilator --binary --timing --assert \
   "$@" \
   -f "$root/dv/tb/tb.f" \
   -Mdir "$build" -o Vtb_top \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 ${TB_OBJCACHE:+OBJCACHE=$TB_OBJCACHE}"
 echo "tb_build: $build/Vtb_top"
