@@ -62,8 +62,10 @@ def parse_stat(path, top):
                 children[fields[2]] = int(fields[0])
             elif in_children and fields:
                 in_children = False
-        if cells is None or area is None:
-            fail(f"{path} module {name} has no cell count or area")
+        if area is None:
+            fail(f"{path} module {name} has no area")
+        # A module that holds only submodules has no cell line
+        cells = cells or 0
         modules[name] = {"cells": cells, "area": area, "children": children}
 
     # Totals of the top module from the hierarchy section
@@ -147,10 +149,9 @@ def parse_time(path):
 
 def parse_boundary(path):
     lines = [line for line in read(path).splitlines() if line.startswith("boundary ")]
-    for corner in CORNERS:
-        for group in ("input_to_register", "register_to_output", "input_to_output"):
-            if not any(line.startswith(f"boundary {corner} {group} ") for line in lines):
-                fail(f"{path} lacks the {corner} {group} line")
+    for group in ("from_input", "to_output", "input_to_output"):
+        if not any(line.startswith(f"boundary WC {group} ") for line in lines):
+            fail(f"{path} lacks the WC {group} line")
     if not any(line.startswith("boundary output ") for line in lines):
         fail(f"{path} lists no output port")
     return lines

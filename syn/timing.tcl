@@ -127,11 +127,11 @@ proc report_boundary { report } {
     puts $fh [format "boundary %-6s %-28s %-11s %d" $direction $bus $kind [dict get $buses $key]]
   }
 
-  # Give the worst slack of each kind of path that crosses the boundary
-  set groups [list input_to_register [list -from [all_inputs -no_clocks] -to [all_registers -data_pins]] \
-    register_to_output [list -from [all_registers -clock_pins] -to [all_outputs]] \
+  # Give the worst slack at the slow corner of each kind of path that crosses the boundary
+  set groups [list from_input [list -from [all_inputs -no_clocks]] \
+    to_output [list -to [all_outputs]] \
     input_to_output [list -from [all_inputs -no_clocks] -to [all_outputs]]]
-  foreach corner $::env(CORNERS) {
+  foreach corner [lindex $::env(CORNERS) 0] {
     foreach { group selection } $groups {
       set ends [find_timing_paths {*}$selection -scenes $corner -path_delay max -group_path_count 1]
       if { [llength $ends] == 0 } {
