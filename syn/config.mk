@@ -16,8 +16,7 @@ export SDC_FILE             ?= $(DTX_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
-# Keep the module hierarchy so that the statistics split cells by submodule.
-# Each unique module is then mapped once, which also keeps the stage runs short.
+# Keep the module hierarchy so that the statistics split cells by submodule
 export SYNTH_HIERARCHICAL = 1
 
 # Yosys also counts register arrays (slot delay lines, TCAM storage, FIFOs) as

@@ -279,7 +279,8 @@ module tb_output;
     if (packet.punt) packet.dest = DEST_PUNT;
     else if (packet.drop && BUILD == BUILD_EGRESS) packet.dest = DEST_NONE;
     else packet.dest = DEST_STREAM;
-    if (BUILD == BUILD_EGRESS && packet.dest == DEST_STREAM && packet.trunc_len != 0 &&
+    // Egress punts carry the bytes of their MAC stream, so they are cut as well
+    if (BUILD == BUILD_EGRESS && packet.dest != DEST_NONE && packet.trunc_len != 0 &&
         packet.trunc_len < packet.out.size()) begin
       while (packet.out.size() > packet.trunc_len) void'(packet.out.pop_back());
       seen_trunc++;
