@@ -149,7 +149,7 @@ def parse_time(path):
 
 def parse_boundary(path):
     lines = [line for line in read(path).splitlines() if line.startswith("boundary ")]
-    for group in ("from_input", "to_output", "input_to_output"):
+    for group in ("to_output", "input_to_output"):
         if not any(line.startswith(f"boundary WC {group} ") for line in lines):
             fail(f"{path} lacks the WC {group} line")
     if not any(line.startswith("boundary output ") for line in lines):

@@ -15,11 +15,6 @@ proc report_corners { suffix } {
     report_checks -scenes $corner -path_delay min -group_path_count 3 \
       -fields {fanout} -digits 1 >> $report
 
-    # Show register-to-register paths apart from the port budgets
-    report_checks -scenes $corner -path_delay max -from [all_registers] \
-      -to [all_registers] -group_path_count 5 -endpoint_path_count 1 \
-      -fields {fanout} -digits 1 >> $report
-
     # Summarise setup and hold
     set fh [open $report a]
     foreach check {max min} {
@@ -127,22 +122,37 @@ proc report_boundary { report } {
     puts $fh [format "boundary %-6s %-28s %-11s %d" $direction $bus $kind [dict get $buses $key]]
   }
 
-  # Give the worst slack at the slow corner of each kind of path that crosses the boundary
-  set groups [list from_input [list -from [all_inputs -no_clocks]] \
-    to_output [list -to [all_outputs]] \
-    input_to_output [list -from [all_inputs -no_clocks] -to [all_outputs]]]
-  foreach corner [lindex $::env(CORNERS) 0] {
-    foreach { group selection } $groups {
-      set ends [find_timing_paths {*}$selection -scenes $corner -path_delay max -group_path_count 1]
-      if { [llength $ends] == 0 } {
-        puts $fh "boundary $corner $group none"
-      } else {
-        set worst [lindex $ends 0]
-        puts $fh [format "boundary %s %s worst_slack %.1f from %s to %s" $corner $group \
-          [get_property $worst slack] [get_full_name [get_property $worst startpoint]] \
-          [get_full_name [get_property $worst endpoint]]]
+  # Give the worst slack at the slow corner of paths that end at an output, and
+  # count the outputs whose worst path starts at an input
+  set corner [lindex $::env(CORNERS) 0]
+  set ends [find_timing_paths -to [all_outputs] -scenes $corner -path_delay max \
+    -group_path_count [llength [all_outputs]] -endpoint_path_count 1]
+  set from_input 0
+  set worst_input ""
+  foreach end $ends {
+    set start [get_property $end startpoint]
+    if { [get_property $start is_port] } {
+      incr from_input
+      if { $worst_input eq "" } {
+        set worst_input $end
       }
     }
+  }
+  if { [llength $ends] == 0 } {
+    puts $fh "boundary $corner to_output none"
+  } else {
+    set worst [lindex $ends 0]
+    puts $fh [format "boundary %s to_output worst_slack %.1f from %s to %s" $corner \
+      [get_property $worst slack] [get_full_name [get_property $worst startpoint]] \
+      [get_full_name [get_property $worst endpoint]]]
+  }
+  if { $worst_input eq "" } {
+    puts $fh "boundary $corner input_to_output none"
+  } else {
+    puts $fh [format "boundary %s input_to_output outputs %d worst_slack %.1f from %s to %s" \
+      $corner $from_input [get_property $worst_input slack] \
+      [get_full_name [get_property $worst_input startpoint]] \
+      [get_full_name [get_property $worst_input endpoint]]]
   }
   close $fh
 }
