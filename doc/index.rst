@@ -17,3 +17,5 @@ Contents
 * `Registers <registers.rst>`_: the AXI4-Lite register map.
 * `Design review <design_review.rst>`_: faults found in review and their
   fixes.
+* `Synthesis and timing <synthesis.rst>`_: the unit flow, its constraints
+  and its results.

@@ -104,6 +104,11 @@ proc report_boundary { report } {
       if { [llength $cells] == 0 } {
         if { $direction eq "input" } {
           set kind unused
+          foreach end [get_fanout -from $port -flat -endpoints_only] {
+            if { [get_property $end is_port] } {
+              set kind feedthrough
+            }
+          }
         } else {
           foreach start [get_fanin -to $port -flat -startpoints_only] {
             if { [get_property $start is_port] } {

@@ -1,0 +1,193 @@
+Synthesis and timing
+====================
+
+Dentex-PP is synthesized and timed unit by unit with the stock OpenROAD flow
+scripts on the ASAP7 PDK at 320 MHz (3.125 ns). Every unit is run from the
+same flow configuration (``syn/config.mk``) and the same constraints
+(``syn/constraint.sdc``), so the figures of different units can be compared
+and combined. Yosys keeps the module hierarchy, which lets the summary split
+the cells of a unit by submodule. Each unit is then timed with OpenSTA at the
+slow (WC) and fast (BC) corners, once on the netlist as synthesized and once
+after ``repair_design`` has buffered the high-fanout nets. No unit is placed,
+so the clocks are ideal and the wires carry no load.
+
+Running the flow
+----------------
+
+You need the flow scripts in ``FLOW_HOME``. ``make synth`` runs every unit in
+turn, never two at once, and ends with a table of the results.
+``make synth-UNIT`` runs one unit. The work folder of a unit is
+``build/syn/UNIT``, and its ``summary.txt`` holds the cells, the area, the
+slacks, the peak memory of each step, the cells of every submodule and the
+boundary check described below. A run fails when a flow step fails or times
+out, or when a report or one of its sections is missing.
+
+.. list-table:: Run options
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Variable
+     - Use
+   * - ``SYN_TIMEOUT``
+     - Time limit of each flow step in seconds (default 10,800).
+   * - ``SYN_TIMING_ONLY=1``
+     - Time the netlist of an earlier run again without synthesizing it.
+
+.. list-table:: Units
+   :header-rows: 1
+   :widths: 22 18 20 40
+
+   * - Target
+     - Top
+     - Parameters
+     - Contents
+   * - ``synth-frontend``
+     - ``dtx_front_end``
+     - channel 0, 512 rows
+     - One channel front end with its 32 KiB packet buffer. The CPU front end
+       is the same RTL with 256 rows.
+   * - ``synth-entry``
+     - ``dtx_syn_entry``
+     - none
+     - The three reorder queues, the pipe entry arbiter and the checksum
+       pre-sum, wired as in ``dtx_core`` by a wrapper in ``syn/wrap``.
+   * - ``synth-config``
+     - ``dtx_config``
+     - ingress, 8 stages
+     - The configuration unit.
+   * - ``synth-stage-exact``
+     - ``dtx_stage``
+     - ``FEATURES`` 9
+     - A stage with exact match and stateful memory.
+   * - ``synth-stage-lpm``
+     - ``dtx_stage``
+     - ``FEATURES`` 11
+     - A stage with exact match, LPM and stateful memory.
+   * - ``synth-stage-ternary``
+     - ``dtx_stage``
+     - ``FEATURES`` 13
+     - A stage with exact match, ternary match and stateful memory.
+   * - ``synth-deparser``
+     - ``dtx_deparser``
+     - none
+     - The deparser.
+   * - ``synth-output``
+     - ``dtx_output``
+     - ingress
+     - The output unit with its three rejoin engines.
+   * - ``synth-parser``
+     - ``dtx_parser``
+     - see ``syn/run.sh``
+     - The parser.
+
+The stage features are packed as exact, ternary, lpm and stateful, so 9 is
+exact and stateful. Together the units hold every module of ``dtx_core``
+except the reset synchronizer.
+
+Constraints
+-----------
+
+.. list-table:: Constraints
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Value
+   * - Clock ``clk_i``
+     - 3,125 ps
+   * - Input and output delay, maximum
+     - 937.5 ps (30% of the period) on every data port
+   * - Input and output delay, minimum
+     - 156.25 ps (5% of the period) on every data port
+   * - ``rst_ni``
+     - False path, because it is asserted asynchronously and released
+       through a synchronizer
+   * - Recovery and removal
+     - Not checked before placement, because the reset tree is not buffered
+
+Why the build is synthesized unit by unit
+-----------------------------------------
+
+A stage alone is close to a million cells (989,559 for a stage with the
+exact table only), and the ingress build holds eight stages beside the
+deparser, the output unit and the units in front of the pipe, roughly ten
+million cells in all. Yosys needed about 3.4 KB per cell on the units below
+(1.0 GB for the 296,092 cells of the output unit), so a run of the whole
+build would need more than the 24 GB of the machine that runs it, and it
+would take many hours. A flat run of one stage with exact, ternary and
+stateful memory was stopped after 27 minutes in the memory passes at
+2.6 GB. The units are therefore synthesized one at a time, each at full
+size, and the boundary check below shows where a unit figure also holds
+for the whole build. Layout of more than 40,000 cells is done unit by unit
+or at reduced sizes for the same reason.
+
+Unit boundaries
+---------------
+
+The figure of a unit holds for the whole build only where a path that
+crosses a unit boundary is registered on at least one side. Otherwise the
+output logic of one unit and the input logic of the next share one cycle,
+while each unit was timed as if it had 70% of the period to itself.
+
+``syn/timing.tcl`` checks every port bit of the netlist as synthesized. It
+follows the net of an input port forward, and the net of an output port
+back, through buffers and inverters (every ASAP7 flip-flop has an inverted
+output), and classifies the bit by the cells it reaches.
+
+.. list-table:: Port classes
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Class
+     - Meaning
+   * - registered
+     - Only flip-flops or RAM macros are reached.
+   * - logic
+     - At least one logic gate is reached before a flip-flop.
+   * - feedthrough
+     - A port that is joined to a port of the other direction through
+       buffers only.
+   * - constant
+     - An output tied high or low.
+   * - unused
+     - An input that reaches no cell and no output.
+
+It also reports the worst slack at the slow corner of the paths that end at
+an output, and counts the outputs whose worst path starts at an input port.
+That count finds combinational paths through a unit, but it can miss an
+input-to-output path that is hidden behind a slower path from a register.
+
+The check has been run on the front end and the output unit. The run of the
+entry unit was interrupted before its boundary report, and the other units
+have not been run, so no connection has yet been checked from both sides.
+
+.. list-table:: Ports that are not registered
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Ports
+   * - Front end
+     - ``admit_epoch_o`` is a feedthrough of ``epoch_i``. Six bits of
+       ``context_take_o``, two bits of ``hdr_beat_o`` and one bit of
+       ``tail_o`` are feedthroughs of inputs. ``admit_o``, ``s_tready_o``,
+       one bit of ``context_take_o`` and ``buf_read_data_o`` (the RAM read
+       multiplexer) are driven by logic. Ten outputs have their worst path
+       from an input, the worst being ``credit_ready_i`` to
+       ``context_take_o`` at +0.78 ns. Every input except the two
+       ``buf_read_row_i`` bits that go straight to the RAM macros passes
+       through logic before its first flip-flop, apart from ``epoch_i``
+       (which only drives ``admit_epoch_o``) and one unused bit of
+       ``s_tuser_i``.
+   * - Output unit
+     - OUTPUT_BOUNDARY_PENDING
+
+A front-end output that is not registered is safe only where the unit that
+reads it registers the input. ``admit_o`` reaches the configuration unit,
+the reorder queues and the output unit, and ``context_take_o`` reaches the
+parser, so these inputs must be checked when those units have been run.
+
+Results
+-------
+
+RESULTS_TABLE_PENDING
