@@ -180,7 +180,7 @@ have not been run, so no connection has yet been checked from both sides.
        (which only drives ``admit_epoch_o``) and one unused bit of
        ``s_tuser_i``.
    * - Output unit
-     - OUTPUT_BOUNDARY_PENDING
+     - Not yet reported, because its timing run has not finished.
 
 A front-end output that is not registered is safe only where the unit that
 reads it registers the input. ``admit_o`` reaches the configuration unit,
@@ -190,4 +190,68 @@ parser, so these inputs must be checked when those units have been run.
 Results
 -------
 
-RESULTS_TABLE_PENDING
+Slacks are in nanoseconds at the slow (WC) and fast (BC) corners, raw as
+synthesized and buffered after ``repair_design``. Peak memory is that of the
+Yosys step. Cells include the RAM macros, whose count is given apart.
+
+.. list-table:: Unit results
+   :header-rows: 1
+   :widths: 16 10 8 9 10 10 10 10 9 8
+
+   * - Target
+     - Cells
+     - Macros
+     - Area (um2)
+     - WC setup raw, buffered
+     - WC hold raw
+     - BC setup raw
+     - BC hold raw
+     - Yosys peak, time
+     - Status
+   * - ``synth-frontend``
+     - 7,979
+     - 32
+     - 9,722
+     - +0.77, +0.77
+     - +0.08
+     - +1.03
+     - +0.04
+     - 0.3 GB, 1 min
+     - Complete
+   * - ``synth-entry``
+     - 190,002
+     - 144
+     - 38,482
+     - -0.42, not run
+     - +0.07
+     - +1.14
+     - +0.03
+     - 0.8 GB, 21 min
+     - Timing stopped before the buffered figures
+   * - ``synth-output``
+     - 296,092
+     - 318
+     - 66,829
+     - not run
+     - not run
+     - not run
+     - not run
+     - 1.0 GB, 20 min
+     - Synthesized, timing not finished
+
+``synth-config``, the three stage targets and ``synth-deparser`` have not
+been run with this flow yet. The machine was shared with other runs, so the
+times above are longer than the same runs take on an idle machine.
+
+The entry unit fails the raw netlist at WC by 0.42 ns. The worst path starts
+at the read index of a reorder queue (``fetch_seq_q``) and fans out through
+one inverter to the read multiplexer of the 32-entry tail array, which stays
+in flip-flops because it is below 4,096 bits. The index needs a copy per
+slice of the array so that the raw netlist passes.
+
+The largest submodules of the output unit are the three header buffers
+(28,600 cells each), the three rejoin engines (31,000 each, of which 14,000
+are the four-beat output FIFO) and the three fetch engines (28,700 each).
+The RTL puts most of a header buffer in the write multiplexer that rotates the five rows
+of a header onto the eight banks. Only one source writes per cycle, so one
+rotation can serve all three buffers.
