@@ -180,7 +180,8 @@ have not been run, so no connection has yet been checked from both sides.
        (which only drives ``admit_epoch_o``) and one unused bit of
        ``s_tuser_i``.
    * - Output unit
-     - Not yet reported, because its timing run has not finished.
+     - Not reported, because its timing run did not reach the boundary
+       report.
 
 A front-end output that is not registered is safe only where the unit that
 reads it registers the input. ``admit_o`` reaches the configuration unit,
@@ -232,16 +233,21 @@ Yosys step. Cells include the RAM macros, whose count is given apart.
      - 296,092
      - 318
      - 66,829
-     - not run
-     - not run
-     - not run
-     - not run
+     - +0.74, not run
+     - +0.08
+     - +1.01
+     - +0.03
      - 1.0 GB, 20 min
-     - Synthesized, timing not finished
+     - Timing stopped before the buffered figures
 
 ``synth-config``, the three stage targets and ``synth-deparser`` have not
 been run with this flow yet. The machine was shared with other runs, so the
 times above are longer than the same runs take on an idle machine.
+
+The raw output unit passes at WC because each bank of a header buffer has
+its own read address register. With one shared row register, which drove
+the address pins of all 96 macros of a buffer, the raw netlist failed by
+0.99 ns.
 
 The entry unit fails the raw netlist at WC by 0.42 ns. The worst path starts
 at the read index of a reorder queue (``fetch_seq_q``) and fans out through
@@ -252,6 +258,6 @@ slice of the array so that the raw netlist passes.
 The largest submodules of the output unit are the three header buffers
 (28,600 cells each), the three rejoin engines (31,000 each, of which 14,000
 are the four-beat output FIFO) and the three fetch engines (28,700 each).
-The RTL puts most of a header buffer in the write multiplexer that rotates the five rows
-of a header onto the eight banks. Only one source writes per cycle, so one
+The RTL puts most of a header buffer in the write multiplexer that rotates
+the five rows of a header onto the eight banks. Only one source writes per cycle, so one
 rotation can serve all three buffers.
