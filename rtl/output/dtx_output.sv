@@ -11,6 +11,7 @@ module dtx_output
     parameter int unsigned CH_ROWS = CH_BUFFER_ROWS,
     parameter int unsigned CPU_ROWS = CPU_BUFFER_ROWS,
     localparam int unsigned HDR_ROW_W = $clog2(HDR_BUFFER_ROWS),
+    localparam int unsigned HDR_BANK_ADDR_W = $clog2(HDR_BUFFER_ROWS / HDR_BANKS),
     localparam int unsigned CREDIT_W = $clog2(HDR_BUFFER_ROWS + 1)
 ) (
     input logic clk_i,
@@ -57,6 +58,11 @@ module dtx_output
   logic [HDR_ROWS_W-1:0] write_rows;
   logic [NUM_SOURCES-1:0][HDR_ROW_W-1:0] hdr_write_row_q;
   logic [NUM_SOURCES-1:0][CREDIT_W-1:0] hdr_used_q;
+  logic [HDR_ROW_W-1:0] write_row;
+  logic [8*HDR_MAX_BYTES-1:0] write_data;
+  logic [HDR_BANKS-1:0] bank_write;
+  logic [HDR_BANKS-1:0][HDR_BANK_ADDR_W-1:0] bank_waddr;
+  logic [HDR_BANKS-1:0][AXIS_DATA_W-1:0] bank_wdata;
 
   // First plan stage
   logic plan_a_valid_q;
@@ -121,6 +127,25 @@ module dtx_output
                                   $clog2(
       BEAT_BYTES
   ));
+
+  // Spread the header rows over the banks once, because only one source writes per cycle
+  assign write_row = hdr_write_row_q[write_src];
+  assign write_data = deparsed_q.bytes;
+
+  always_comb begin
+    for (int bank = 0; bank < HDR_BANKS; bank++) begin
+      logic [HDR_BANK_W-1:0] slot;
+      slot = HDR_BANK_W'(bank) - write_row[HDR_BANK_W-1:0];
+      bank_write[bank] = (HDR_ROWS_W'(slot) < write_rows);
+      bank_waddr[bank] = HDR_BANK_ADDR_W'((write_row + HDR_ROW_W'(slot)) >> HDR_BANK_W);
+      bank_wdata[bank] = '0;
+      for (int i = 0; i < HDR_ROWS; i++) begin
+        if (slot == HDR_BANK_W'(i)) begin
+          bank_wdata[bank] = write_data[i*AXIS_DATA_W+:AXIS_DATA_W];
+        end
+      end
+    end
+  end
 
   // Advance the header write pointer and occupancy of each source
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -276,9 +301,9 @@ module dtx_output
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .write_i         (deparsed_q.valid && write_src == 2'(s)),
-        .write_row_i     (hdr_write_row_q[s]),
-        .write_rows_i    (write_rows),
-        .write_data_i    (deparsed_q.bytes),
+        .bank_write_i    (bank_write),
+        .bank_waddr_i    (bank_waddr),
+        .bank_wdata_i    (bank_wdata),
         .read_start_i    (hdr_start[s]),
         .read_start_row_i(hdr_start_row[s]),
         .read_i          (hdr_read[s]),
@@ -454,5 +479,7 @@ module dtx_output
   `DTX_ASSERT(one_pop_per_source_a, (stream_pop[0][1] && stream_pop[1][1]) == 1'b0)
   `DTX_ASSERT_STABLE(punt_stable_a, m_punt_tvalid_o, m_punt_tready_i, {
                      m_punt_tdata_o, m_punt_tkeep_o, m_punt_tlast_o, m_punt_tuser_o})
+
+  `DTX_ASSERT(write_rows_bound_a, deparsed_q.valid |-> (write_rows <= HDR_ROWS_W'(HDR_ROWS)))
 
 endmodule

@@ -14,11 +14,11 @@ module dtx_output_hdr_buffer
     input logic clk_i,
     input logic rst_ni,
 
-    // Whole header in one cycle
-    input logic                       write_i,
-    input logic [          ROW_W-1:0] write_row_i,
-    input logic [     HDR_ROWS_W-1:0] write_rows_i,
-    input logic [8*HDR_MAX_BYTES-1:0] write_data_i,
+    // Whole header in one cycle, already spread over the banks
+    input logic                                  write_i,
+    input logic [HDR_BANKS-1:0]                  bank_write_i,
+    input logic [HDR_BANKS-1:0][BANK_ADDR_W-1:0] bank_waddr_i,
+    input logic [HDR_BANKS-1:0][AXIS_DATA_W-1:0] bank_wdata_i,
 
     // One row per cycle from a start row
     input  logic                   read_start_i,
@@ -27,30 +27,11 @@ module dtx_output_hdr_buffer
     output logic [AXIS_DATA_W-1:0] read_data_o
 );
 
-  logic [HDR_BANKS-1:0] bank_write;
-  logic [HDR_BANKS-1:0][BANK_ADDR_W-1:0] bank_waddr;
-  logic [HDR_BANKS-1:0][AXIS_DATA_W-1:0] bank_wdata;
   logic [HDR_BANKS-1:0][AXIS_DATA_W-1:0] bank_rdata;
   logic [HDR_BANK_W-1:0] read_next_bank_q;
   logic [HDR_BANKS-1:0][BANK_ADDR_W-1:0] read_first_addr;
   logic [HDR_BANKS-1:0][BANK_ADDR_W-1:0] read_addr_q;
   logic [HDR_BANK_W-1:0] read_bank_q;
-
-  // Spread the header rows over the banks
-  always_comb begin
-    for (int bank = 0; bank < HDR_BANKS; bank++) begin
-      logic [HDR_BANK_W-1:0] slot;
-      slot = HDR_BANK_W'(bank) - write_row_i[HDR_BANK_W-1:0];
-      bank_write[bank] = write_i && (HDR_ROWS_W'(slot) < write_rows_i);
-      bank_waddr[bank] = BANK_ADDR_W'((write_row_i + ROW_W'(slot)) >> HDR_BANK_W);
-      bank_wdata[bank] = '0;
-      for (int i = 0; i < HDR_ROWS; i++) begin
-        if (slot == HDR_BANK_W'(i)) begin
-          bank_wdata[bank] = write_data_i[i*AXIS_DATA_W+:AXIS_DATA_W];
-        end
-      end
-    end
-  end
 
   for (genvar bank = 0; bank < HDR_BANKS; bank++) begin : gen_bank
     dtx_ram_1r1w #(
@@ -58,9 +39,9 @@ module dtx_output_hdr_buffer
         .DEPTH(BANK_DEPTH)
     ) u_ram (
         .clk_i  (clk_i),
-        .write_i(bank_write[bank]),
-        .waddr_i(bank_waddr[bank]),
-        .wdata_i(bank_wdata[bank]),
+        .write_i(write_i && bank_write_i[bank]),
+        .waddr_i(bank_waddr_i[bank]),
+        .wdata_i(bank_wdata_i[bank]),
         .read_i (read_i && (read_next_bank_q == HDR_BANK_W'(bank))),
         .raddr_i(read_addr_q[bank]),
         .rdata_o(bank_rdata[bank])
@@ -113,6 +94,6 @@ module dtx_output_hdr_buffer
     $error("ROWS must be a power of two from 16 to 256");
   end
 
-  `DTX_ASSERT(write_rows_bound_a, write_i |-> (write_rows_i <= HDR_ROWS_W'(HDR_ROWS)))
+  `DTX_ASSERT(write_banks_known_a, write_i |-> !$isunknown(bank_write_i))
 
 endmodule
