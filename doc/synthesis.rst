@@ -259,5 +259,7 @@ The largest submodules of the output unit are the three header buffers
 (28,600 cells each), the three rejoin engines (31,000 each, of which 14,000
 are the four-beat output FIFO) and the three fetch engines (28,700 each).
 The RTL puts most of a header buffer in the write multiplexer that rotates
-the five rows of a header onto the eight banks. Only one source writes per cycle, so one
-rotation can serve all three buffers.
+the five rows of a header onto the eight banks. Only one source writes per
+cycle, so the output unit now rotates the rows once and feeds all three
+buffers. That change was made after the run above, so its saving has not
+been measured yet.
