@@ -157,9 +157,9 @@ an output, and counts the outputs whose worst path starts at an input port.
 That count finds combinational paths through a unit, but it can miss an
 input-to-output path that is hidden behind a slower path from a register.
 
-The check has been run on the front end and the output unit. The run of the
-entry unit was interrupted before its boundary report, and the other units
-have not been run, so no connection has yet been checked from both sides.
+The check has been run on the front end and on the output unit. The run of
+the entry unit was stopped before its boundary report, and the other units
+have not been run yet.
 
 .. list-table:: Ports that are not registered
    :header-rows: 1
@@ -180,13 +180,20 @@ have not been run, so no connection has yet been checked from both sides.
        (which only drives ``admit_epoch_o``) and one unused bit of
        ``s_tuser_i``.
    * - Output unit
-     - Not reported, because its timing run did not reach the boundary
-       report.
+     - ``credit_ready_o``, ``buf_read_o``, ``buf_free_o`` and every stream
+       output are driven by logic. The used bits of ``admit_i``,
+       ``bank_regs_i``, ``buf_read_data_i``, ``buf_rows_used_i``,
+       ``credit_return_i``, ``deparsed_i`` and ``result_i`` pass through
+       logic. Six outputs have their worst path from an input, the worst
+       being ``buf_rows_used_i`` to ``buf_read_o`` at +0.74 ns.
 
-A front-end output that is not registered is safe only where the unit that
-reads it registers the input. ``admit_o`` reaches the configuration unit,
-the reorder queues and the output unit, and ``context_take_o`` reaches the
-parser, so these inputs must be checked when those units have been run.
+Five connections between the front end and the output unit have logic on
+both sides, so the unit figures do not cover them: ``admit``,
+``credit_ready``, ``buf_read`` with ``buf_read_row``, ``buf_free`` and
+``buf_read_data``. Their full paths have not been timed. Either side must
+register these signals before the unit figures can stand for the build.
+``admit_o`` also reaches the configuration unit and the reorder queues, and
+``context_take_o`` reaches the parser, which are still to be checked.
 
 Results
 -------
