@@ -4,8 +4,8 @@ Synthesis and timing
 Dentex-PP is synthesized and timed unit by unit with the stock OpenROAD flow
 scripts on the ASAP7 PDK at 320 MHz (3.125 ns). Every unit is run from the
 same flow configuration (``syn/config.mk``) and the same constraints
-(``syn/constraint.sdc``), so the figures of different units can be compared
-and combined. Yosys keeps the module hierarchy, which lets the summary split
+(``syn/constraint.sdc``), so the figures of different units can be compared.
+Yosys keeps the module hierarchy, which lets the summary split
 the cells of a unit by submodule. Each unit is then timed with OpenSTA at the
 slow (WC) and fast (BC) corners, once on the netlist as synthesized and once
 after ``repair_design`` has buffered the high-fanout nets. No unit is placed,
