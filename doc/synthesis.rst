@@ -240,12 +240,12 @@ Yosys step. Cells include the RAM macros, whose count is given apart.
      - 296,092
      - 318
      - 66,829
-     - +0.74, not run
+     - +0.74, +0.74
      - +0.08
      - +1.01
      - +0.03
      - 1.0 GB, 20 min
-     - Timing stopped before the buffered figures
+     - Timed, summary file not written
 
 ``synth-config``, the three stage targets and ``synth-deparser`` have not
 been run with this flow yet. The machine was shared with other runs, so the
