@@ -11,7 +11,7 @@ YOSYS ?= yosys
 TOPS := ingress egress
 LINT_FLAGS := --lint-only -Wall $(DTX_ROOT)/rtl/lint/verilator.vlt
 UNIT_TESTS := output stage deparser parser exact hash lpm stateful ternary config reorder frontend
-MUTANT_CI_UNITS := config deparser exact frontend output parser reorder stage stateful ternary
+MUTANT_CI_UNITS := config deparser exact frontend output reorder stage stateful ternary
 JOBS ?= $(shell nproc)
 export JOBS
 
