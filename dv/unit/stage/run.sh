@@ -34,7 +34,7 @@ unit_build "$build/obj" tb_stage \
   -f "$DTX_ROOT/rtl/stage/lpm.f" \
   -f "$DTX_ROOT/rtl/stage/stateful.f" \
   -f "$DTX_ROOT/rtl/stage/stage.f" \
-  "$here/stage_tb_pkg.sv" "$here/tb_stage.sv" || {
+  "${DTX_ROOT}/dv/unit/stateful/stateful_model_pkg.sv" "$here/stage_tb_pkg.sv" "$here/tb_stage.sv" || {
   echo "0 passed, 1 failed"
   exit 3
 }
