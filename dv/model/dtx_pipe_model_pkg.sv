@@ -245,6 +245,20 @@ package dtx_pipe_model_pkg;
       return count;
     endfunction
 
+    // Pending writes of a stage queued before a cycle
+    function int queued_before(int stage, longint unsigned cycle);
+      int count;
+      int position;
+      count = 0;
+      position = 0;
+      foreach (writes[i]) begin
+        if (int'(writes[i].token.stage) != stage) continue;
+        position++;
+        if (writes[i].issue_cycle < cycle) count = position;
+      end
+      return count;
+    endfunction
+
     // Pending writes of a stage that a packet leaving at out_cycle may have seen
     function int possible(int stage, longint unsigned out_cycle);
       int count;
@@ -904,6 +918,19 @@ package dtx_pipe_model_pkg;
       return result;
     endfunction
 
+    // Request cycle of the commit that brought in the epoch of a packet admitted at in_cycle.
+    // The commit takes effect only after every token queued before it has issued and every
+    // earlier exact command has completed, so the packet sees all of those changes.
+    function longint unsigned barrier_cycle(bit epoch, longint unsigned in_cycle);
+      longint unsigned barrier;
+      barrier = 0;
+      foreach (commits[i]) begin
+        if (commits[i].start_cycle > in_cycle) break;
+        if (commits[i].epoch == epoch) barrier = commits[i].start_cycle;
+      end
+      return barrier;
+    endfunction
+
     // Exact-match commands
 
     local function string key_name(int stage, logic [EXACT_KEY_W-1:0] key);
@@ -1027,6 +1054,7 @@ package dtx_pipe_model_pkg;
       int definite;
       int possible;
       int taken;
+      longint unsigned barrier;
       name = key_name(stage, key);
       action_id = '0;
       data = '0;
@@ -1040,6 +1068,10 @@ package dtx_pipe_model_pkg;
         command = exact_log[name][i];
         if (command.applied && command.done_cycle < in_cycle) definite = i + 1;
         else if (command.issue_cycle <= out_cycle) possible = i + 1;
+      end
+      barrier = barrier_cycle(epoch, in_cycle);
+      foreach (exact_log[name][i]) begin
+        if (exact_log[name][i].issue_cycle < barrier && i + 1 > definite) definite = i + 1;
       end
       if (possible < definite) possible = definite;
 
@@ -1277,11 +1309,15 @@ package dtx_pipe_model_pkg;
     // Ingress tables: ternary, LPM and stateful memory
 
     // Pick once per prediction and stage how many pending table writes the packet has seen
-    local function int table_writes_seen(int stage, dtx_packet packet, longint unsigned out_cycle);
+    local function int table_writes_seen(int stage, dtx_packet packet, longint unsigned out_cycle,
+                                         bit epoch);
       int definite;
       int possible;
+      int queued;
       if (table_seen[stage] >= 0) return table_seen[stage];
       definite = tables.definite(stage, packet.in_cycle);
+      queued = tables.queued_before(stage, barrier_cycle(epoch, packet.in_cycle));
+      if (queued > definite) definite = queued;
       possible = tables.possible(stage, out_cycle);
       if (possible < definite) possible = definite;
       table_seen[stage] = definite;
@@ -1307,7 +1343,7 @@ package dtx_pipe_model_pkg;
       logic [RECORD_BITS-1:0] record;
       action_id = '0;
       data = '0;
-      seen = table_writes_seen(stage, packet, out_cycle);
+      seen = table_writes_seen(stage, packet, out_cycle, epoch);
       if (kind == int'(TABLE_TERNARY))
         return tables.ternary_lookup(stage, key[KEY_W-1-:TCAM_KEY_BITS], epoch, seen, action_id,
                                      data);

@@ -1060,6 +1060,9 @@ package dtx_tb_pkg;
     int token_room;
     int table_writes;
 
+    // Whether the last commit read PENDING before it took effect
+    bit commit_was_pending;
+
     function new(dtx_axil_driver master, dtx_pipe_model predictor, dtx_scoreboard board,
                  virtual dtx_clock_if clock_if);
       axil = master;
@@ -1173,10 +1176,12 @@ package dtx_tb_pkg;
       if (response != RESP_OKAY) return;
       request = axil.last_request;
       flipped = axil.last_response;
+      commit_was_pending = 1'b0;
       for (int i = 0;; i++) begin
         read_reg(REG_COMMIT_STATUS, status);
         if (!status[COMMIT_PENDING]) break;
         flipped = NEVER;
+        commit_was_pending = 1'b1;
         poll();
         if (i > 20000) begin
           dtx_report::error("commit stays pending");
