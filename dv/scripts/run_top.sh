@@ -14,7 +14,9 @@ ingress_tests=(smoke programs
                random_traffic:1
                ingress_tables lpm_routes acl_epochs counters_traffic meter_colors register_program
                register_same_index lpm_swap_inflight commit_stalled_deep hdr_end_256 hdr_cross_256
-               ipv4_ihl_low mpls_five full_rate_65 random_ingress:1 random_ingress:2)
+               ipv4_ihl_low mpls_five full_rate_65 random_ingress:1 random_ingress:2
+               hitless_update deep_then_burst commit_barrier spare_slots_64 spare_slots_65
+               key_layout_change)
 egress_tests=(egress_smoke egress_rate_64 egress_rate_65 egress_rate_1518
               egress_backpressure egress_truncate egress_drop egress_punt egress_punt_cut
               egress_input_errors egress_reset_traffic egress_first_cycle egress_overflow
