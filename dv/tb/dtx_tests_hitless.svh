@@ -160,8 +160,8 @@
       hitless_frame = new(src, data, 1'b0, 1'b0, $sformatf("%s%0d", name, number));
     endfunction
 
-    // Keep both channels busy at line rate until feeding is cleared; an empty backlog would
-    // let the pacing schedule fall behind and count every later frame as late
+    // Keep both channels busy at line rate until feeding is cleared. An empty backlog would
+    // let the pacing schedule fall behind and count every later frame as late.
     task feed_channels();
       int number;
       number = 0;
