@@ -48,7 +48,9 @@ top-full:
 	  ingress_tables lpm_routes lpm_short_routes acl_epochs counters_traffic meter_colors \
 	  register_program register_same_index lpm_swap_inflight commit_stalled_deep hdr_end_256 \
 	  hdr_cross_256 ipv4_ihl_low mpls_five full_rate_65 random_ingress:1 random_ingress:2 \
-	  random_ingress:3 random_ingress:4 random_ingress:5" \
+	  random_ingress:3 random_ingress:4 random_ingress:5 hitless_update deep_then_burst commit_barrier \
+	  spare_slots_64 spare_slots_65 key_layout_change hitless_update_full key_layout_change_full \
+	  key_layout_over" \
 	  bash dv/scripts/run_top.sh
 
 # One-line RTL faults from dv/mutants/mutants.tsv, each run against its unit testbench or proof
