@@ -16,7 +16,8 @@ JOBS ?= $(shell nproc)
 export JOBS
 
 .PHONY: all lint test unit top top-full elab elab-ingress elab-egress model formal mutants mutants-check mutants-ci synth clean
-SYN_BLOCKS := frontend entry config stage-exact stage-lpm stage-ternary deparser output parser
+SYN_BLOCKS := frontend entry config stage-exact stage-lpm stage-ternary deparser output \
+  parser_table_port parser_engine parser
 
 all: lint test elab
 

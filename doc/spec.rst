@@ -457,19 +457,19 @@ register (cycle two).
      - BC buffered
    * - ``parser_engine``
      - Cycle one
-     - To be measured
-     - To be measured
-     - To be measured
-     - To be measured
+     - +1408
+     - +1607
+     - +1829
+     - +1912
    * - ``parser_engine``
      - Cycle two
-     - To be measured
-     - To be measured
-     - To be measured
-     - To be measured
+     - +1420
+     - +1420
+     - +2198
+     - +2198
 
 You synthesize one engine with its state table by
-``ABC_AREA=1 BUILD_DIR=$PWD/build/syn syn/run.sh parser_engine`` and then time the
+``ABC_AREA=1 make synth-parser_engine`` and then time the
 two halves with the following command, which writes ``loop_*.rpt`` next to
 the other reports::
 

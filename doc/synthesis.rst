@@ -75,6 +75,15 @@ out, or when a report or one of its sections is missing.
      - ``dtx_output``
      - ingress
      - The output unit with its three rejoin engines.
+   * - ``synth-parser_table_port``
+     - ``dtx_parse_state_table``
+     - ``PORTS`` 1
+     - The double-banked state table with the search port of one engine.
+   * - ``synth-parser_engine``
+     - ``dtx_parser``
+     - ``ENGINES`` 1
+     - One parser engine with its state table, context allocation and
+       completion.
    * - ``synth-parser``
      - ``dtx_parser``
      - see ``syn/run.sh``
@@ -246,9 +255,38 @@ Yosys step. Cells include the RAM macros, whose count is given apart.
      - +0.03
      - 1.0 GB, 20 min
      - Timed, summary file not written
+   * - ``synth-parser_table_port``
+     - 392,301
+     - 0
+     - 54,780
+     - +0.54, +0.54
+     - +0.10
+     - +0.91
+     - +0.05
+     - 1.2 GB, 21 min
+     - Complete, with ``ABC_AREA=1``
+   * - ``synth-parser_engine``
+     - 677,630
+     - 20
+     - 94,788
+     - +1.32, +1.32
+     - +0.07
+     - +1.83
+     - +0.03
+     - 2.0 GB, 31 min
+     - Complete, with ``ABC_AREA=1``
 
-``synth-config``, the three stage targets and ``synth-deparser`` have not
-been run with this flow yet. The machine was shared with other runs, so the
+The two parser targets were run with ``ABC_AREA=1`` in the environment,
+because ABC's speed script did not finish on one engine within an hour.
+The worst path of the state table runs from the search-key input through
+the compare of both banks and the priority encoder to the index output,
+with the input and output budgets of the constraints on either side. The
+worst path of the engine runs from the RAM-side bank register to the gather
+enables of the extraction, so every path of the two-cycle transition loop
+has more slack than +1.32 ns at WC on the raw netlist.
+
+``synth-config``, the three stage targets, ``synth-deparser`` and the
+six-engine ``synth-parser`` have not finished with this flow yet. The machine was shared with other runs, so the
 times above are longer than the same runs take on an idle machine.
 
 The raw output unit passes at WC because each bank of a header buffer has

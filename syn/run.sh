@@ -67,6 +67,12 @@ case "${block}" in
     lists="rtl/common.f rtl/parser/parser.f"
     params=""
     ;;
+  parser_table_port)
+    # The state table with the search port of one engine
+    top=dtx_parse_state_table
+    lists="rtl/common.f rtl/parser/parser.f"
+    params="PORTS 1"
+    ;;
   parser_engine)
     # One engine with its own state table port
     top=dtx_parser
