@@ -180,8 +180,8 @@ CPU packets and maintenance, and returns stash entries to the ways.
        one copy write. Full searches for stash entries run only while the
        command queue is empty, and a new command abandons one before its
        first write.
-     - Exact unit tests of stash return, written with the insertion engine.
-       Top-level hitless_update.
+     - Exact unit tests stash_return and churn_seed_21. Top-level
+       hitless_update (a known failure, see the README).
    * - 19
      - Maintenance came first in the reserved slot, and an engine has work
        for most of a churn, so tokens and CPU packets starved. Separate 1 in
@@ -195,7 +195,8 @@ CPU packets and maintenance, and returns stash entries to the ways.
        in the arbiter checks.
      - Reorder unit tests side_classes_saturated and
        spare_slots_against_reference. Top-level spare_slots_64 and
-       spare_slots_65.
+       spare_slots_65, which fail by a few cycles of pacing lag (see the
+       README).
    * - 20
      - A delete for stage 2 followed in the next slot by a read token of
        stage 2's way 0. The engine read all four ways in the token's slot,
@@ -205,8 +206,8 @@ CPU packets and maintenance, and returns stash entries to the ways.
      - High
      - The engine uses only slots that carry neither a packet nor a token
        for its own stage's exact table.
-     - Top-level exact_token_order. Exact unit tests of read tokens beside
-       running commands.
+     - Exact unit test slot_sharing, in both orders. The top-level test is
+       not written, because the model does not place entries in the ways.
    * - 21
      - New-epoch ternary entries for stage 2 were queued behind stage 2's
        busy engine, and the commit after them flipped at once. The first
@@ -219,7 +220,8 @@ CPU packets and maintenance, and returns stash entries to the ways.
        that waits for one stage's credit no longer holds back tokens of
        other stages.
      - Configuration unit tests commit_barrier, commit_pending_rules and
-       tokens_pass_blocked_stage. Top-level commit_barrier.
+       tokens_pass_blocked_stage. Top-level commit_barrier (a known
+       failure on a scoreboard report, with no new-epoch miss).
    * - 22
      - A key-layout change of an exact table with 5,000 keys needs 10,000
        entries side by side against 8,192 ways and 8 stash places, so about
@@ -227,5 +229,5 @@ CPU packets and maintenance, and returns stash entries to the ways.
      - Medium
      - The specification limits a key-layout change to a table at most
        about 45% full.
-     - Top-level key_layout_change under the limit, and above it expecting
-       FULL statuses.
+     - Top-level key_layout_change under the limit. The test above it
+       (key_layout_over, under make top-full) has not been run.
