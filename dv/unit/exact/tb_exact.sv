@@ -185,6 +185,18 @@ module tb_exact;
   int refill_returns = 0;
   int abandons = 0;
 
+  // Stop a run that no longer makes progress, at about three times the cycles of a passing run
+  localparam longint unsigned WATCHDOG_CYCLES = 64'd20_000_000;
+  longint unsigned watchdog_count = 0;
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (watchdog_count == WATCHDOG_CYCLES) begin
+      $display("0 passed, 1 failed");
+      $fatal(1, "tb_exact: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
   task automatic error(string message);
     errors++;
     if (errors <= 12) $display("  ERROR @%0t %s", $time, message);
