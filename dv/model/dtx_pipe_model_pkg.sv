@@ -231,46 +231,36 @@ package dtx_pipe_model_pkg;
         trie[(memory-MEM_TRIE0)*TRIE_LEVEL_SIZE+index] = token.data[TRIE_BITS-1:0];
     endfunction
 
-    // Pending writes of a stage that a packet admitted at in_cycle surely sees
-    function int definite(int stage, longint unsigned in_cycle);
+    // Count a stage's pending writes up to the last one whose cycle passes the test
+    local function int writes_through(int stage, longint unsigned cycle, bit by_done,
+                                      bit inclusive);
       int count;
       int position;
       count = 0;
       position = 0;
       foreach (writes[i]) begin
+        longint unsigned when;
         if (int'(writes[i].token.stage) != stage) continue;
         position++;
-        if (writes[i].done_cycle < in_cycle) count = position;
+        when = by_done ? writes[i].done_cycle : writes[i].issue_cycle;
+        if (when < cycle || (inclusive && when == cycle)) count = position;
       end
       return count;
+    endfunction
+
+    // Pending writes of a stage that a packet admitted at in_cycle surely sees
+    function int definite(int stage, longint unsigned in_cycle);
+      return writes_through(stage, in_cycle, 1'b1, 1'b0);
     endfunction
 
     // Pending writes of a stage queued before a cycle
     function int queued_before(int stage, longint unsigned cycle);
-      int count;
-      int position;
-      count = 0;
-      position = 0;
-      foreach (writes[i]) begin
-        if (int'(writes[i].token.stage) != stage) continue;
-        position++;
-        if (writes[i].issue_cycle < cycle) count = position;
-      end
-      return count;
+      return writes_through(stage, cycle, 1'b0, 1'b0);
     endfunction
 
     // Pending writes of a stage that a packet leaving at out_cycle may have seen
     function int possible(int stage, longint unsigned out_cycle);
-      int count;
-      int position;
-      count = 0;
-      position = 0;
-      foreach (writes[i]) begin
-        if (int'(writes[i].token.stage) != stage) continue;
-        position++;
-        if (writes[i].issue_cycle <= out_cycle) count = position;
-      end
-      return count;
+      return writes_through(stage, out_cycle, 1'b0, 1'b1);
     endfunction
 
     // Lookups on the tables after the first seen pending writes

@@ -560,13 +560,10 @@ package dtx_tb_pkg;
       return pending[0].size() + pending[1].size() + pending[2].size();
     endfunction
 
-    // Compare one prediction with what came out
-    local function string differences(dtx_expect predicted, int stream, byte_queue_t data,
-                                      logic [127:0] user, bit error);
+    // Compare the bytes and the error flag of a frame with a prediction
+    local function string frame_differences(dtx_expect predicted, byte_queue_t data, bit error);
       string text;
       text = "";
-      if (predicted.stream != stream)
-        text = {text, $sformatf(" stream %0d, expected %0d;", stream, predicted.stream)};
       if (data.size() != predicted.data.size())
         text = {text, $sformatf(" length %0d, expected %0d;", data.size(), predicted.data.size())};
       foreach (data[i]) begin
@@ -579,6 +576,17 @@ package dtx_tb_pkg;
       end
       if (error != predicted.error)
         text = {text, $sformatf(" error %0d, expected %0d;", error, predicted.error)};
+      return text;
+    endfunction
+
+    // Compare one prediction with what came out
+    local function string differences(dtx_expect predicted, int stream, byte_queue_t data,
+                                      logic [127:0] user, bit error);
+      string text;
+      text = "";
+      if (predicted.stream != stream)
+        text = {text, $sformatf(" stream %0d, expected %0d;", stream, predicted.stream)};
+      text = {text, frame_differences(predicted, data, error)};
       if (stream < int'(NUM_CHANNELS)) begin
         tm_user_t tm;
         tm = user[$bits(tm_user_t)-1:0];
@@ -883,24 +891,6 @@ package dtx_tb_pkg;
     endfunction
     // Egress build
 
-    // Compare a prediction with a MAC frame, which carries only the error flag
-    local function string mac_differences(dtx_expect predicted, byte_queue_t data, bit error);
-      string text;
-      text = "";
-      if (data.size() != predicted.data.size())
-        text = {text, $sformatf(" length %0d, expected %0d;", data.size(), predicted.data.size())};
-      foreach (data[i]) begin
-        if (i < predicted.data.size() && data[i] != predicted.data[i]) begin
-          text = {
-            text, $sformatf(" byte %0d is %02x, expected %02x;", i, data[i], predicted.data[i])
-          };
-          break;
-        end
-      end
-      if (error != predicted.error)
-        text = {text, $sformatf(" error %0d, expected %0d;", error, predicted.error)};
-      return text;
-    endfunction
 
     // Retire a packet that left as predicted, or was discarded as predicted
     local function void retire(dtx_packet packet, int position, dtx_expect predicted);
@@ -939,7 +929,7 @@ package dtx_tb_pkg;
               predicted = model.predict(pending[src][i], e[0], choice, sop_cycle);
               if (predicted.stream == stream) begin
                 due  = 1'b1;
-                text = mac_differences(predicted, data, error);
+                text = frame_differences(predicted, data, error);
                 if (text == "") found = predicted;
                 else if (best == "")
                   best = $sformatf("%s: %s (%s)", predicted.describe(), text, pending[src][i].name);
